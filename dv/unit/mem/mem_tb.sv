@@ -1,0 +1,272 @@
+// Memory port testbench: random fills and write-backs against an AXI slave memory
+`ifndef MEM_TB_CLIENTS
+`define MEM_TB_CLIENTS 1
+`endif
+`ifndef MEM_TB_FIRST_SLICE
+`define MEM_TB_FIRST_SLICE 2
+`endif
+
+module mem_tb;
+
+  import hyd_pkg::*;
+  import mem_tb_pkg::*;
+
+  localparam int unsigned NumClients = `MEM_TB_CLIENTS;
+  localparam int unsigned FirstSlice = `MEM_TB_FIRST_SLICE;
+  localparam int unsigned RandomCycles = 12000;
+  localparam int unsigned DrainLimit = 4000;
+  localparam int unsigned BubbleLines = 48;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic [NumClients-1:0] fill_req_valid;
+  hyd_fill_req_t [NumClients-1:0] fill_req;
+  logic [NumClients-1:0] fill_req_ready;
+  logic [NumClients-1:0] fill_beat_valid;
+  hyd_fill_beat_t [NumClients-1:0] fill_beat;
+  logic [NumClients-1:0] wb_valid;
+  hyd_wb_req_t [NumClients-1:0] wb;
+  logic [NumClients-1:0] wb_ready;
+  logic [NumClients-1:0] wb_done_valid;
+  hyd_wb_done_t [NumClients-1:0] wb_done;
+  hyd_mem_axi_req_t axi_req;
+  hyd_mem_axi_rsp_t axi_rsp;
+  hyd_err_event_t err;
+  logic idle;
+
+  always #5 clk = ~clk;
+
+  hyd_mem_port #(
+      .Cfg(HydArrayCfg),
+      .NumClients(NumClients),
+      .FirstSlice(FirstSlice)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .fill_req_valid_i(fill_req_valid),
+      .fill_req_i(fill_req),
+      .fill_req_ready_o(fill_req_ready),
+      .fill_beat_valid_o(fill_beat_valid),
+      .fill_beat_o(fill_beat),
+      .wb_valid_i(wb_valid),
+      .wb_i(wb),
+      .wb_ready_o(wb_ready),
+      .wb_done_valid_o(wb_done_valid),
+      .wb_done_o(wb_done),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .err_o(err),
+      .idle_o(idle)
+  );
+
+  scoreboard board;
+  axi_slave slave;
+  slice_driver drivers[NumClients];
+  int cycle;
+  int w_first;
+  int w_last;
+  int w_beats;
+  int max_tracker;
+  int same_cycle_fills;
+  int passed;
+  int failed;
+
+  // Drive both slices and the memory for one cycle, then account for every handshake
+  task automatic step();
+    hyd_mem_axi_rsp_t rsp;
+    @(negedge clk);
+    cycle++;
+    for (int c = 0; c < NumClients; c++) begin
+      drivers[c].drive();
+      fill_req_valid[c] = drivers[c].fill_valid;
+      fill_req[c] = drivers[c].fill;
+      wb_valid[c] = drivers[c].wb_valid;
+      wb[c] = drivers[c].wb;
+    end
+    slave.drive(cycle, rsp);
+    axi_rsp = rsp;
+    #1;
+
+    // Aim a write-back at the fill that is being compared with the tracker
+    if (dut.ar_load && cycle % 3 == 0) begin
+      int c;
+      c = int'(dut.fill_head.client);
+      drivers[c].compare_cycle_wb(dut.fill_head.line);
+      wb_valid[c] = drivers[c].wb_valid;
+      wb[c] = drivers[c].wb;
+    end
+    #1;
+
+    for (int c = 0; c < NumClients; c++) begin
+      if (wb_valid[c] && wb_ready[c]) begin
+        drivers[c].same_cycle_fill();
+        fill_req_valid[c] = drivers[c].fill_valid;
+        fill_req[c] = drivers[c].fill;
+      end
+    end
+    #1;
+
+    // Outputs toward the slices
+    for (int c = 0; c < NumClients; c++) begin
+      if (fill_beat_valid[c]) begin
+        bit done;
+        board.check_fill_beat(c, fill_beat[c], done);
+        if (done) drivers[c].fill_done(int'(fill_beat[c].mshr));
+      end
+      if (wb_done_valid[c]) board.check_wb_done(c, wb_done[c]);
+    end
+    if (err.valid) board.check_err(err);
+
+    // Handshakes: write-backs first, so a fill taken in the same cycle sees them
+    for (int c = 0; c < NumClients; c++) begin
+      if (wb_valid[c] && wb_ready[c]) begin
+        board.on_wb_accept(c, wb[c], cycle);
+        drivers[c].wb_valid = 0;
+        drivers[c].wbs_sent++;
+      end
+    end
+    for (int c = 0; c < NumClients; c++) begin
+      if (fill_req_valid[c] && fill_req_ready[c]) begin
+        if (wb_valid[c] && wb_ready[c] && wb[c].line == fill_req[c].line) same_cycle_fills++;
+        board.on_fill_accept(c, fill_req[c], cycle);
+        drivers[c].fill_valid = 0;
+        drivers[c].fills_sent++;
+      end
+    end
+    if (dut.ar_load) board.on_compare(int'(dut.fill_head.client), int'(dut.fill_head.mshr), cycle);
+    if (axi_req.w_valid && axi_rsp.w_ready) begin
+      if (w_beats == 0) w_first = cycle;
+      w_last = cycle;
+      w_beats++;
+    end
+    slave.observe(cycle, axi_req, axi_rsp);
+    if ($countones(dut.tracker_valid_q) > max_tracker)
+      max_tracker = $countones(dut.tracker_valid_q);
+  endtask
+
+  task automatic set_traffic(bit fills, bit wbs);
+    for (int c = 0; c < NumClients; c++) begin
+      drivers[c].enable_fill = fills;
+      drivers[c].enable_wb   = wbs;
+    end
+  endtask
+
+  task automatic drain(string phase);
+    int waited;
+    set_traffic(0, 0);
+    waited = 0;
+    while (waited < DrainLimit) begin
+      bit presented;
+      presented = 0;
+      for (int c = 0; c < NumClients; c++)
+      presented |= drivers[c].fill_valid || drivers[c].wb_valid;
+      if (!presented && board.drained() && slave.idle() && idle) break;
+      step();
+      waited++;
+    end
+    repeat (4) step();
+    if (!idle || !board.drained() || board.err_expect.size() != 0) begin
+      board.fail($sformatf(
+                 "%s: not drained (idle %0d, scoreboard %0d, errors left %0d)",
+                 phase,
+                 idle,
+                 board.drained(),
+                 board.err_expect.size()
+                 ));
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    board = new(FirstSlice, NumClients);
+    slave = new(board);
+    for (int c = 0; c < NumClients; c++) drivers[c] = new(c, board, 24);
+    fill_req_valid = '0;
+    wb_valid = '0;
+    fill_req = '0;
+    wb = '0;
+    axi_rsp = '0;
+    cycle = 0;
+    w_beats = 0;
+    max_tracker = 0;
+    same_cycle_fills = 0;
+    passed = 0;
+    failed = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Write drain: back-to-back lines with a memory that never pushes back
+    slave.aw_ready_percent = 100;
+    slave.w_ready_percent = 100;
+    slave.write_latency_min = 10;
+    slave.write_latency_max = 20;
+    slave.write_error_percent = 0;
+    set_traffic(0, 1);
+    for (int c = 0; c < NumClients; c++) drivers[c].wb_percent = 100;
+    while (board.writes_done + board.in_flight.size() < BubbleLines) step();
+    set_traffic(0, 0);
+    drain("write drain");
+    if (w_last - w_first + 1 != w_beats) begin
+      board.fail($sformatf(
+                 "W idled %0d cycles between back-to-back lines", w_last - w_first + 1 - w_beats));
+    end
+    $display("MEASURE w_drain_idle %0d cycles", w_last - w_first + 1 - w_beats);
+    if (board.errors == 0) passed++;
+    else failed++;
+
+    // Random traffic with backpressure, errors and phases of slow B
+    for (int phase = 0; phase < RandomCycles / 1000; phase++) begin
+      int errors_before;
+      errors_before = board.errors;
+      slave.ar_ready_percent = $urandom_range(20, 100);
+      slave.aw_ready_percent = $urandom_range(20, 100);
+      slave.w_ready_percent = $urandom_range(20, 100);
+      slave.read_latency_max = $urandom_range(4, 80);
+      slave.write_latency_min = (phase % 4 == 3) ? 300 : 2;
+      slave.write_latency_max = (phase % 4 == 3) ? 400 : $urandom_range(4, 80);
+      slave.read_error_percent = $urandom_range(0, 4);
+      slave.write_error_percent = $urandom_range(0, 4);
+      for (int c = 0; c < NumClients; c++) begin
+        drivers[c].fill_percent = $urandom_range(10, 90);
+        drivers[c].wb_percent   = (phase % 4 == 3) ? 90 : $urandom_range(10, 90);
+      end
+      set_traffic(1, 1);
+      repeat (1000) step();
+      if (phase % 4 == 3) drain("slow B");
+      if (board.errors == errors_before) passed++;
+      else failed++;
+    end
+    drain("final");
+
+    $display("MEASURE fills %0d", board.fills_done);
+    $display("MEASURE writes %0d", board.writes_done);
+    $display("MEASURE fill_error_beats %0d", board.fill_errors);
+    $display("MEASURE write_errors %0d", board.write_errors);
+    $display("MEASURE tracker_max %0d entries", max_tracker);
+    $display("MEASURE same_cycle_fills %0d", same_cycle_fills);
+    $display("MEASURE compare_cycle_writes %0d", board.compare_cycle_writes);
+    $display("MEASURE unchecked_fills %0d", board.either_data_fills);
+    if (board.fills_done < 500 || board.writes_done < 500) begin
+      board.fail("too little traffic");
+    end
+    if (max_tracker != HydArrayCfg.TrackerEntries) board.fail("the tracker never filled");
+    if (same_cycle_fills == 0) board.fail("no fill was taken with its line's write-back");
+    if (board.compare_cycle_writes == 0) board.fail("no write-back met its fill's tracker compare");
+    if (board.errors != 0) begin
+      failed++;
+      $error("mem_tb: %0d errors", board.errors);
+    end
+    $display("mem_tb clients %0d: %0d passed, %0d failed", NumClients, passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #50_000_000;
+    $error("mem_tb: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/xbar/xbar.f
+dv/unit/xbar/xbar_tb_pkg.sv
+dv/unit/xbar/xbar_tb.sv

@@ -1,0 +1,121 @@
+// Round-robin arbiter with an age bound and urgent requests
+//
+// The rotation starts one past the last consumed grant. Urgent requesters, and
+// any requester that has waited AgeLimit cycles, go ahead of the rotation in
+// index order. The grant is combinational from the requests, and the rotation
+// and the ages move only when advance_i says the grant was used.
+module hyd_rr_arb #(
+    parameter int unsigned N = 4,
+    parameter int unsigned AgeLimit = 16
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic [        N-1:0] req_i,
+    input  logic [        N-1:0] urgent_i,
+    input  logic                 advance_i,
+    output logic [        N-1:0] grant_o,
+    output logic [$clog2(N)-1:0] grant_idx_o,
+    output logic                 grant_valid_o
+);
+
+  localparam int unsigned IdxWidth = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned AgeWidth = $clog2(AgeLimit + 1);
+  localparam logic [AgeWidth-1:0] AgeMax = AgeWidth'(AgeLimit);
+
+  logic [N-1:0] priority_q;  // thermometer: ones from the rotation start upwards
+  logic [N-1:0][AgeWidth-1:0] age_q;
+  logic [N-1:0] aged;
+  logic [N-1:0] urgent_req;
+  logic [N-1:0] upper_req;
+  logic [N-1:0] grant;
+  logic [IdxWidth-1:0] grant_idx;
+
+  // Aged requesters count as urgent
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      aged[i] = (age_q[i] == AgeMax);
+    end
+  end
+
+  assign urgent_req = req_i & (urgent_i | aged);
+  assign upper_req  = req_i & priority_q;
+
+  // Pick one: urgent first, then the rotation, then wrap around
+  always_comb begin
+    grant = '0;
+    grant_idx = '0;
+    if (|urgent_req) begin
+      for (int i = N - 1; i >= 0; i--) begin
+        if (urgent_req[i]) begin
+          grant = '0;
+          grant[i] = 1'b1;
+          grant_idx = IdxWidth'(i);
+        end
+      end
+    end else if (|upper_req) begin
+      for (int i = N - 1; i >= 0; i--) begin
+        if (upper_req[i]) begin
+          grant = '0;
+          grant[i] = 1'b1;
+          grant_idx = IdxWidth'(i);
+        end
+      end
+    end else begin
+      for (int i = N - 1; i >= 0; i--) begin
+        if (req_i[i]) begin
+          grant = '0;
+          grant[i] = 1'b1;
+          grant_idx = IdxWidth'(i);
+        end
+      end
+    end
+  end
+
+  assign grant_o = grant;
+  assign grant_valid_o = |req_i;
+  if (N > 1) begin : gen_idx
+    assign grant_idx_o = grant_idx;
+  end else begin : gen_single
+    assign grant_idx_o = '0;
+  end
+
+  // Rotation start moves past the consumed grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      priority_q <= '1;
+    end else if (advance_i && grant_valid_o) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        priority_q[i] <= (i > grant_idx);
+      end
+    end
+  end
+
+  // Waiting time per requester
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (!req_i[i] || (advance_i && grant[i])) begin
+          age_q[i] <= '0;
+        end else if (age_q[i] != AgeMax) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property ($onehot0(grant_o))
+  else $error("hyd_rr_arb: grant not one-hot");
+  assert property (grant_valid_o == (|grant_o))
+  else $error("hyd_rr_arb: grant valid mismatch");
+  assert property ((grant_o & ~req_i) == '0)
+  else $error("hyd_rr_arb: grant without request");
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/mem/hyd_mem_port.sv

@@ -1,0 +1,2 @@
+rtl/xbar/hyd_xbar.sv
+rtl/xbar/hyd_rsp_return.sv
