@@ -1,0 +1,232 @@
+Hydroid LLC design review
+=========================
+
+The architecture plan was reviewed before any RTL was written, by readers who
+had only the requirements and the plan and who worked concrete cases through
+it. Every finding came with a failing case, and the plan was fixed before
+design started. A second review of the plan added six cases, which are
+settled in the interface specification. The test column names the test that
+covers each finding, and says "not written yet" until that test is in the
+suite.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - Port A's read misses on line X. Port B's write to X can't merge into
+       that MSHR because it holds a read, so it waits. The plan also held
+       every candidate whose line matched a waiting request, including the
+       MSHR's own fill pass, so the MSHR never freed and both ports hung.
+     - serious
+     - The replay queue is gone. A waiting request stays in its request
+       buffer and holds up only younger requests of its own port to the same
+       line. Fill passes and the walker are never held by a request-buffer
+       entry.
+     - ``dr01_read_then_write`` (not written yet). Pipeline model run
+       (``make model``).
+   * - DR-2
+     - Dirty line X sits in write-back entry e while e drains. A miss on X
+       starts copying from e, but e's last W beat frees it first, victim Y
+       is written into e, and the MSHR installs Y's data as X.
+     - serious
+     - An entry being copied has a copy-pending bit and frees only after
+       both its W beats and the copy.
+     - ``dr02_write_to_evicting_line`` (not written yet).
+       ``random_traffic`` with memory backpressure (not written yet).
+   * - DR-3
+     - A partial write miss sends its fill read. A full-line write to the
+       same line merges, the line was called complete, and the MSHR was
+       freed and reused with the same ARID. The old R beats then landed in
+       the new line.
+     - serious
+     - A line with a fill requested is complete only when every fill beat
+       has arrived.
+     - ``dr03_full_write_into_fetching_mshr`` (not written yet).
+   * - DR-4
+     - A WRAP read that starts in the upper half of a line has that line's
+       two halves first and last in the burst, so the reorder buffer waited
+       on itself.
+     - serious
+     - A WRAP burst is cut at its wrap point into two INCR pieces before the
+       line split.
+     - ``dr04_wrap_offsets`` and ``random_traffic`` (not written yet).
+   * - DR-5
+     - With every MSHR busy and the replay queue full, every port stopped,
+       hits included, for about 90 cycles.
+     - serious
+     - No reservation at issue. Requests stay in their buffers until the
+       pipeline accepts them, so a hit passes misses to other lines, and
+       the age bound covers fill passes and the walker.
+     - ``load_80`` with its miss-heavy phase (not written yet).
+   * - DR-6
+     - A dirty cap below the slice count gives a per-slice share of zero.
+       The partition counted as at its cap forever, and the walker took a
+       quarter of all issue slots.
+     - serious
+     - A zero share means every dirtying write is written through. The
+       walker's guaranteed slot needs a nonzero dirty count at the cap.
+     - ``dr06_small_caps`` (not written yet).
+   * - DR-7
+     - FLUSH_ALL issued at the cap while writes continue. Once the partition
+       fell below the cap the walker lost its slot and ranked last, so the
+       flush never ended.
+     - serious
+     - A running maintenance operation keeps the walker's guaranteed slot,
+       and a power-fail flush ranks directly below fill passes.
+     - ``dr07_flush_at_cap`` (not written yet).
+   * - DR-8
+     - flush_done waited for an empty write-back path, which never comes
+       while written-through writes continue. With no traffic, a partial
+       write miss acknowledged before FLUSH_ALL was installed dirty behind
+       the walker, so memory differed from the model after flush_done.
+     - serious
+     - MSHRs holding written bytes get a flush mark at the start and are
+       written through. Done means the walker finished, the marked MSHRs
+       retired, and the B of the last write-back queued by then returned.
+     - ``dr08_flush_partial_misses`` and ``dr08_flush_with_writes`` (not
+       written yet).
+   * - DR-9
+     - An uncorrectable word lost its mark when its line passed through the
+       write-back buffer or an MSHR, and was installed or written to memory
+       as good data.
+     - serious
+     - A poison bit per word in every line buffer, rewritten as
+       uncorrectable on install and carried on WUSER and RUSER.
+     - ``dr09_poison`` (not written yet).
+   * - DR-10
+     - A partial write's fill returned an error, nothing was installed, and
+       the acknowledged bytes were lost, a drive completion and its event
+       among them.
+     - serious
+     - The written bytes go to memory with their byte mask as WSTRB, and the
+       event follows that write's B.
+     - ``dr10_fill_error_window`` (not written yet).
+   * - DR-11
+     - A bank map write that held WREADY low could never see an idle cache
+       while a write burst was half received, so APB hung.
+     - minor
+     - Only AWREADY and ARREADY are held.
+     - ``dr11_bankmap_mid_burst`` (not written yet).
+   * - DR-12
+     - A read hit on an idle slice took 11 cycles, because the port released
+       a reorder entry only when both beats had arrived.
+     - serious
+     - The slice returns both beats of a line in consecutive cycles, and the
+       entry starts on its first beat.
+     - ``idle_hit_latency`` (not written yet).
+   * - DR-13
+     - At 80% load on R and W, a one-port tag RAM and data array with
+       read-merge-write saw 1.0 to 1.2 accesses per cycle per slice.
+     - serious
+     - Two banks per slice by set bit 0, a write enable per 64-bit word, and
+       line state in a 1R1W array.
+     - ``load_80``, reporting each bank's utilization (not written yet).
+   * - DR-14
+     - With 2,048 dirty lines per slice packed into a few page colors, the
+       walker spent 500 to 900 cycles reading clean sets, and FLUSH_ALL took
+       4,700 to 5,100 cycles.
+     - serious
+     - A dirty vector per bank with a two-level find-first, so the walker
+       skips clean sets.
+     - ``flush_target`` and ``dr14_flush_packed`` (not written yet).
+   * - DR-15
+     - 1,536 completion-queue lines missed on first touch, against the 250
+       misses that 99.5% of 50,000 allows.
+     - serious
+     - Lines in a window always belong to its partition as stash lines, and
+       firmware zeroes each queue with full-line writes when it creates it,
+       which installs the lines without a fill.
+     - ``cq_hit_rate`` (not written yet).
+   * - DR-16
+     - Two written-through copies of one line sat in the write-back buffer,
+       and a miss copied the older one.
+     - minor
+     - A miss copies from the youngest matching entry.
+     - ``dr16_youngest_copy`` (not written yet).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Decision
+     - Test or run
+   * - SR-1
+     - One line is dirty when FLUSH_ALL starts, and its B returns near cycle
+       70. At cycle 40 a 16-byte write misses, takes an unmarked MSHR and
+       gets B. flush_done rose near cycle 70 while the fill came back after
+       cycle 100, so memory lacked acknowledged data after flush_done.
+     - serious
+     - Once every walker has finished, new writes that would dirty a line
+       are held in the request buffers until every MSHR with written bytes
+       has retired and every queued write-back has its B. flush_done then
+       rises and the writes are released.
+     - ``sr1_flush_done_pending_write`` (not written yet).
+   * - SR-2
+     - Power fails with 2,048 dirty lines per slice while four ports stream
+       full-line write misses. Every fill pass writes through and needs a
+       write-back entry, fill passes rank above the walker, and they took
+       every freed entry, so the flush made no progress while the writes
+       lasted.
+     - serious
+     - During a power-fail flush the walker has first claim on freed
+       write-back entries, and during a software FLUSH_ALL it gets at least
+       every second freed entry.
+     - ``sr2_power_fail_under_writes`` (not written yet).
+   * - SR-3
+     - A 16-byte write misses and its fill fails, so its bytes wait in a
+       write-back entry with a partial mask. A read of the line then copied
+       that entry as a whole line and returned 48 stale bytes with OKAY, and
+       installed them.
+     - serious
+     - A fill is never copied from an entry with a partial byte mask. The
+       miss's fill read waits until that entry's B has returned and then
+       reads memory.
+     - ``sr3_fill_error_partial_entry`` (not written yet).
+   * - SR-4
+     - A fill pass for an acknowledged write to a clean set decides in S1 to
+       install dirty, and FLUSH_ALL starts the next cycle. The walker's
+       find-first saw the set unmarked and skipped it, so flush_done rose
+       with the line still dirty.
+     - serious
+     - When an operation starts, write-through is switched on first (for
+       FLUSH_ALL), and the walker's first find-first waits until every
+       operation already in both bank pipelines has finished its state and
+       dirty-vector writes.
+     - ``sr4_flush_inflight_dirty`` (not written yet).
+   * - SR-5
+     - With traffic stopped, a partial write still waited for its fill when
+       CLEAN_INV of everything started. The fill came back after the walker
+       had passed and was installed clean and valid, so the following bank
+       map write was rejected. A read-only MSHR got no mark at all, and its
+       line survived too.
+     - serious
+     - CLEAN_INV marks every MSHR in scope, read-only ones included. A
+       marked fill answers its reads, writes its bytes through and installs
+       nothing, and the operation waits for every marked MSHR.
+     - ``sr5_clean_inv_outstanding_miss`` (not written yet).
+   * - SR-6
+     - Port 0 reads two lines with ID 1, the first hitting and the second
+       missing. A hit with ID 2 then waits for ID 1's second line, about 60
+       cycles of memory latency, because bursts could not interleave. The
+       load definition had only one-line reads, so its test could not see
+       it.
+     - serious
+     - R beats of different ARIDs may interleave at the line boundaries of a
+       burst, and the beats of one line piece are never split. The load
+       test includes multi-line bursts.
+     - ``sr6_burst_interleave`` and ``load_80`` (not written yet).

@@ -1,0 +1,866 @@
+Hydroid LLC interface specification
+===================================
+
+Hydroid is a write-back last-level cache with 16 ways per set, placed between
+requester ports (AXI4 slaves) and memory ports (AXI4 masters) and programmed
+over APB4. The address space is hashed over slices so that DRAM bank bits
+spread lines over slices and sets while the sets above the page offset keep
+the page color. Each slice is the point of serialization for the lines it
+holds. Partitions bound each tenant's ways and dirty lines, and stash windows
+place completion queues in reserved ways and raise an event when a
+completion is readable.
+
+This document defines everything seen at the ports and registers. A testbench
+and a reference model are written from it alone, and where it and the RTL
+disagree it decides which one is fixed.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build top
+     - Slices
+     - Capacity
+     - Requester ports
+     - Memory ports
+   * - ``hyd_llc_array``
+     - 4
+     - 4 MiB
+     - 4
+     - 4, memory port n serves slice n
+   * - ``hyd_llc_edge``
+     - 2
+     - 2 MiB
+     - 3
+     - 1, shared by slices 0 and 1
+
+Both builds have 40-bit addresses, 64-byte lines, 1,024 sets of 16 ways per
+slice, 16 partitions, 32 stash windows and 32 events. Everything runs on one
+clock, ``clk_i``, at 400 MHz.
+
+Top-level ports
+---------------
+
+Both build tops have the same port list. ``NumReqPorts`` and ``NumMemPorts``
+are 4 and 4 in the array build and 3 and 1 in the edge build. The structs come
+from ``hyd_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - Clock of the whole block.
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - Reset, active low, asserted asynchronously.
+   * - ``req_axi_req_i[NumReqPorts]``
+     - in
+     - ``hyd_req_axi_req_t``
+     - Requester ports, master to cache.
+   * - ``req_axi_rsp_o[NumReqPorts]``
+     - out
+     - ``hyd_req_axi_rsp_t``
+     - Requester ports, cache to master.
+   * - ``mem_axi_req_o[NumMemPorts]``
+     - out
+     - ``hyd_mem_axi_req_t``
+     - Memory ports, cache to memory.
+   * - ``mem_axi_rsp_i[NumMemPorts]``
+     - in
+     - ``hyd_mem_axi_rsp_t``
+     - Memory ports, memory to cache.
+   * - ``apb_req_i``
+     - in
+     - ``hyd_apb_req_t``
+     - APB4 register port, requester to cache.
+   * - ``apb_rsp_o``
+     - out
+     - ``hyd_apb_rsp_t``
+     - APB4 register port, cache to requester.
+   * - ``power_fail_i``
+     - in
+     - ``logic``
+     - Power failure, asynchronous, active high.
+   * - ``event_o[31:0]``
+     - out
+     - ``logic``
+     - Stash window events, one-cycle pulses.
+   * - ``flush_done_o``
+     - out
+     - ``logic``
+     - Level, high once a flush has finished.
+   * - ``irq_o``
+     - out
+     - ``logic``
+     - Interrupt, active high level.
+
+The structs are packed with the first field listed as the most significant.
+
+Requester port structs
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Struct
+     - Fields (width)
+   * - ``hyd_req_ax_t`` (AW and AR)
+     - ``id`` (8), ``addr`` (40), ``len`` (8), ``size`` (3), ``burst`` (2),
+       ``lock`` (1), ``cache`` (4), ``prot`` (3), ``qos`` (4), ``region``
+       (4), ``user`` (6)
+   * - ``hyd_req_w_t``
+     - ``data`` (256), ``strb`` (32), ``last`` (1)
+   * - ``hyd_req_b_t``
+     - ``id`` (8), ``resp`` (2)
+   * - ``hyd_req_r_t``
+     - ``id`` (8), ``data`` (256), ``resp`` (2), ``last`` (1)
+   * - ``hyd_req_axi_req_t``
+     - ``aw``, ``aw_valid``, ``w``, ``w_valid``, ``b_ready``, ``ar``,
+       ``ar_valid``, ``r_ready``
+   * - ``hyd_req_axi_rsp_t``
+     - ``aw_ready``, ``ar_ready``, ``w_ready``, ``b_valid``, ``b``,
+       ``r_valid``, ``r``
+
+Memory port structs
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Struct
+     - Fields (width)
+   * - ``hyd_mem_ax_t`` (AW and AR)
+     - ``id`` (8), ``addr`` (40), ``len`` (8), ``size`` (3), ``burst`` (2),
+       ``lock`` (1), ``cache`` (4), ``prot`` (3), ``qos`` (4), ``region``
+       (4)
+   * - ``hyd_mem_w_t``
+     - ``data`` (256), ``strb`` (32), ``user`` (4), ``last`` (1)
+   * - ``hyd_mem_b_t``
+     - ``id`` (8), ``resp`` (2)
+   * - ``hyd_mem_r_t``
+     - ``id`` (8), ``data`` (256), ``resp`` (2), ``user`` (4), ``last`` (1)
+   * - ``hyd_mem_axi_req_t``
+     - ``aw``, ``aw_valid``, ``w``, ``w_valid``, ``b_ready``, ``ar``,
+       ``ar_valid``, ``r_ready``
+   * - ``hyd_mem_axi_rsp_t``
+     - ``aw_ready``, ``ar_ready``, ``w_ready``, ``b_valid``, ``b``,
+       ``r_valid``, ``r``
+
+APB structs
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Struct
+     - Fields (width)
+   * - ``hyd_apb_req_t``
+     - ``paddr`` (12), ``pprot`` (3), ``psel`` (1), ``penable`` (1),
+       ``pwrite`` (1), ``pwdata`` (32), ``pstrb`` (4)
+   * - ``hyd_apb_rsp_t``
+     - ``pready`` (1), ``prdata`` (32), ``pslverr`` (1)
+
+Requester ports
+---------------
+
+Transfers
+~~~~~~~~~
+
+Each requester port is an AXI4 slave with a 256-bit data bus and 8-bit IDs.
+It accepts INCR, WRAP and FIXED bursts of any legal length, narrow transfers
+(AxSIZE below 5), unaligned start addresses and any byte strobes. Bytes whose
+strobe is low are not written. A FIXED burst behaves as a sequence of
+single-beat transfers to the same address, performed in beat order. Bursts
+must obey the AXI4 rules, and the result of an illegal burst (for example an
+INCR burst that crosses a 4 KiB boundary) is undefined.
+
+AxUSER carries the partition tag and the stash hint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - AxUSER bits
+     - Meaning
+   * - 5
+     - Stash hint. A request with the hint that allocates its line
+       allocates it as a stash line of its partition.
+   * - 4
+     - Partition valid. When low the request is untagged.
+   * - 3:0
+     - Partition, used when bit 4 is high.
+
+AxCACHE, AxPROT, AxQOS and AxREGION are ignored. An exclusive access (AxLOCK
+high) is performed as a normal access and answered OKAY, which tells the
+master that exclusive access is not supported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - When
+   * - OKAY
+     - Every beat and every B not listed below.
+   * - SLVERR on an R beat
+     - The beat comes from a line with an uncorrectable or poisoned word, a
+       line whose lookup saw a tag parity error, or a line whose fill from
+       memory returned SLVERR or DECERR. Every beat taken from that line
+       carries SLVERR, whichever bytes it returns.
+   * - SLVERR on B
+     - A line of the burst saw a tag parity error in its lookup, and that
+       line's bytes were not written.
+
+EXOKAY and DECERR are never returned.
+
+Reads
+~~~~~
+
+Each read burst is split into line pieces, which are the beats of the burst
+that fall in one 64-byte line. A WRAP burst that covers more than one line is
+first cut at its wrap point, so when it starts in the middle of a line it has
+two pieces of that line, the first and the last of the burst. A FIXED burst,
+and a WRAP burst within one line, are one piece each. All beats of one piece
+return data from the same point in slice order.
+
+R beats follow these ordering rules:
+
+- Bursts with the same ARID return in AR order, across slices.
+- Bursts with different ARIDs may return in any order.
+- Beats of different ARIDs may interleave between two line pieces of a
+  burst. The beats of one line piece are never split by another burst.
+- RLAST marks the last beat of each burst.
+
+Interleaving lets a hit return while another ID's burst waits for a missing
+line. For example, port 0 reads 128 bytes with ID 1 whose first line hits and
+whose second misses, and then 64 bytes with ID 2 that hit. The two beats of
+ID 1's first line come first, ID 2's two beats may follow, and ID 1's last two
+beats come when its second line arrives from memory.
+
+ARREADY falls while the port's 64-entry reorder buffer has no room for the
+next line piece.
+
+Writes
+~~~~~~
+
+W beats are accepted only for a burst whose AW has been accepted, so WREADY
+may wait for AW. The port gathers the beats of each line piece and hands the
+line, with its byte mask, to its slice. A line piece that writes all 64 bytes
+is a full-line write and is allocated without a fill read.
+
+B is sent once every line piece of the burst has been accepted by its slice,
+in AW order for each AWID. Bursts with different AWIDs may complete in any
+order.
+
+Reads and writes of one port are not ordered against each other. A read is
+sure to see a write only if the write's B was received before the read's AR
+handshake.
+
+Address mapping
+---------------
+
+Hash
+~~~~
+
+The cache hashes every address before it picks a slice and a set. The hash
+changes only address bits 11:6. Bit i of a fold matrix row flips address bit
+6 + i.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank bit k
+     - Fold matrix row (bits 5:0)
+     - Address bits flipped
+   * - 0
+     - 001001
+     - 9, 6
+   * - 1
+     - 010010
+     - 10, 7
+   * - 2
+     - 100101
+     - 11, 8, 6
+   * - 3
+     - 011010
+     - 10, 9, 7
+
+For each bank bit k that is enabled (BANKMAP field ENk) and whose address bit
+at position POSk is 1, the row of k is XORed into bits 11:6. Every other bit
+passes through unchanged. The hashed address splits into slice, set and tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Array build (hashed address bits)
+     - Edge build (hashed address bits)
+   * - slice
+     - 7:6
+     - 6
+   * - set
+     - 17:8 (bits 11:8 give set 3:0, bits 17:12 the page color)
+     - 16:7 (bits 11:7 give set 4:0, bits 16:12 the page color)
+   * - bank within the slice
+     - set bit 0 (hashed bit 8)
+     - set bit 0 (hashed bit 7)
+   * - tag
+     - 39:18
+     - 39:17
+
+Bank bits lie at 12 or above, so they never change, and applying the hash
+twice gives the address back. The hash is therefore a bijection, and the
+page color bits of the set are the address's own. With the bank map
+disabled (the reset value) the hash is the identity.
+
+As an example, take the bank map {13, 14, 16, 17} with all four bits enabled
+and the address 0x8_4003_6A40. Its bits 17:12 are 110110, so bank bits 0 to 3
+(address bits 13, 14, 16 and 17) are all 1, and the fold is 001001 XOR 010010
+XOR 100101 XOR 011010 = 100100. Address bits 11:6 are 101001 and become
+001101, which gives the hashed address 0x8_4003_6340.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Array build
+     - Edge build
+   * - slice
+     - 1
+     - 1
+   * - set
+     - 0x363 (867), bank 1, color 54
+     - 0x2C6 (710), bank 0
+   * - tag
+     - 0x21000
+     - 0x42001
+
+The memory ports always carry the real, unhashed address.
+
+Bank map
+~~~~~~~~
+
+The bank map (register BANKMAP) holds four entries of an enable (ENk) and an
+address bit position (POSk). An enabled position must lie from 12 to 39. A
+write is accepted only while the cache holds no valid line, and it takes
+effect for every request accepted after it completes. Its sequence is:
+
+1. Within three cycles of the start of the access phase, AWREADY and ARREADY
+   go low on every requester port. W, R and B keep flowing, so bursts
+   already accepted finish.
+2. PREADY stays low until no request is in flight anywhere in the block,
+   including initialization and any maintenance operation.
+3. If no slice holds a valid line the map is written and the access ends with
+   PSLVERR low. Otherwise it ends with PSLVERR high and the map is unchanged.
+4. AWREADY and ARREADY are released.
+
+A write with an enabled position outside 12 to 39 ends with PSLVERR at once,
+without the drain. Firmware empties the cache first with CLEAN_INV of scope
+all, with its traffic stopped.
+
+Memory ports
+------------
+
+Each memory port is an AXI4 master with a 256-bit data bus. It issues only
+these bursts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - AxADDR
+     - Real line address, 64-byte aligned
+   * - AxLEN, AxSIZE, AxBURST
+     - 1 (two beats), 5 (32 bytes), INCR
+   * - AxLOCK
+     - 0
+   * - AxCACHE, AxPROT, AxQOS, AxREGION
+     - Constant, with no meaning to the memory
+   * - ARID
+     - {slice [2:0], MSHR index [4:0]}
+   * - AWID
+     - {slice [2:0], 5'b0}
+   * - WSTRB
+     - All ones, except in the one case below
+   * - WUSER, RUSER
+     - Bit i is the poison bit of 64-bit word i of the beat
+
+Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63. A
+poisoned word marks data that is known bad, and its data bits carry no
+meaning. The memory must store the poison bits with the data and return them
+on RUSER.
+
+WSTRB is partial only for the written bytes of an MSHR whose fill failed. In
+that case the line is written with exactly the bytes that requesters wrote,
+and every other byte has its strobe low.
+
+At most one read per ARID is outstanding, and each slice has at most 32 reads
+outstanding. The memory may return R beats of different ARIDs in any order
+and interleaved. Write-backs of one slice share an AWID, so the memory
+completes them in order. A port keeps at most 64 writes outstanding (AW
+accepted and B not yet received). A fill read of a line is issued only after
+the B of every write of that line that the port has already issued. RREADY
+and BREADY are high in every cycle after reset.
+
+The W beats of consecutive write-backs follow each other without idle cycles
+when the memory does not stall them.
+
+In the edge build both slices share memory port 0. AR requests alternate
+between the slices by round robin, and so do whole write bursts (AW with both
+W beats). The slice field of ARID and AWID tells the two apart.
+
+APB port and registers
+----------------------
+
+The register port is an APB4 slave with a 12-bit byte address and 32-bit
+data. PSTRB selects the bytes that a write changes, and PPROT is ignored. An
+ordinary access has two wait states, so PREADY rises in the third cycle of
+the access phase. A PART_DIRTY_CAP write takes about eight cycles more, and a
+bank map write holds PREADY low until the drain described above ends.
+
+An access answers PSLVERR, and a write then changes nothing, in these cases:
+
+- an address that no register occupies (DEFAULT_PART of a port that the
+  build lacks included),
+- a write to a register whose fields are all read-only,
+- a BANKMAP write that the bank map rules above reject,
+- a MAINT_CMD write while an operation is busy, with OP or SCOPE 3, with
+  START after a power failure, or with START for a range scope whose limit
+  is below its base,
+- a write to the MAINT_BASE or MAINT_LIMIT registers while an operation is
+  busy,
+- a CQWIN_CTRL write with SIZE_LOG2 outside 6 to 20, or one that enables a
+  window whose base is not aligned to its size,
+- a CQWIN_BASE_LO or CQWIN_BASE_HI write that leaves an enabled window's
+  base unaligned,
+- a PART_DIRTY_CAP write whose per-slice share is below that partition's
+  dirty count in any slice,
+- an ERR_INJECT write that names a slice outside the build.
+
+A new dirty cap is in force from the write's first cycle, and it is checked
+once the writes already decided under the old cap show in the slices' dirty
+counts. A rejected cap is replaced by the old one, so no count ever passes
+either cap.
+
+The APB port works from the first cycle after reset, during initialization
+too. Reset values let partition 0 use every way with no dirty cap, so the
+cache works before firmware programs it. The register map follows, and the
+sections below describe what the registers do.
+
+.. include:: regmap.rst
+
+Partitions
+----------
+
+Partition of a request
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every line request belongs to one partition, chosen in this order:
+
+1. If the line's real address lies in an enabled window, the partition of the
+   lowest-numbered such window. The line is a stash line.
+2. Else, if AxUSER bit 4 is high, AxUSER bits 3:0.
+3. Else the port's DEFAULT_PART.
+
+A window contains an address when the address and the window base agree in
+every bit from SIZE_LOG2 up to 39. The partition chosen for a request is the
+partition whose counters it updates and, if it allocates, the owner of the
+line. A line keeps its owner and its stash flag until it is evicted or
+invalidated.
+
+Ways
+~~~~
+
+PART_WAYS gives each partition a way mask (WAYS) and a stash way mask
+(STASH_WAYS). The stash ways of a partition are STASH_WAYS AND WAYS. An
+ordinary line is allocated in WAYS less the stash ways, or in WAYS if that
+leaves none. A stash line is allocated in the stash ways. It is allocated as
+an ordinary line when the partition has no stash way or when the partition's
+stash lines in that slice have reached its share of PART_STASH_LIMIT. The
+reset value of PART_STASH_LIMIT is the number of lines in the cache, so stash
+lines are unlimited until firmware lowers it.
+
+A partition whose WAYS is zero is uncached. Its misses never allocate, its
+reads are answered from memory, and its writes go to memory. At reset only
+partition 0 has ways.
+
+Lookups compare all 16 ways whatever the partition. A line in a way outside
+its owner's mask still hits, and the choice of victim is not visible at the
+ports beyond these rules.
+
+As an example, hyd_part(3, ways = 0x00F0, stash_ways = 0x0030,
+dirty_cap = 512) lets partition 3 place ordinary lines in ways 6 and 7 and
+stash lines in ways 4 and 5. In the array build each slice lets it hold
+at most 128 dirty lines, and in the edge build 256.
+
+Per-slice shares
+~~~~~~~~~~~~~~~~
+
+Each slice counts, per owner partition, its valid, dirty and stash lines, and
+enforces a share of each limit. The share is the register value shifted right
+by log2 of the number of slices (by 2 in the array build and by 1 in the
+edge build), so the sum over slices never passes the limit. The CNT_VALID,
+CNT_DIRTY and CNT_STASH registers read the sums over the slices.
+
+Dirty cap and write-through
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write would make a line dirty when it hits a clean line, or when it
+allocates a line (its bytes are installed with the fill). At that point the
+slice compares the owner's dirty count in the slice with its share of
+PART_DIRTY_CAP. Below the share the line turns dirty. At or above it the line
+stays clean and the whole merged line is written to memory (write-through).
+A write that hits a line that is already dirty changes no count. A share of
+zero writes every such write through. No partition's dirty count can exceed
+its cap.
+
+When the owner's dirty count in a slice reaches its share of PART_HIGH_WM,
+that slice cleans the partition's dirty lines in the background, writing them
+to memory and keeping them valid, until the count is below the share again.
+
+Changing a partition at run time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A new way mask or stash way mask applies to allocations after the write.
+Lines already in ways outside the new mask stay valid, hit, are counted for
+their owner and are written back normally when they are evicted or cleaned.
+A new stash limit or high watermark applies from the next comparison. A cap
+that a slice's dirty count already exceeds is rejected, as the APB rules
+say, so an accepted cap is never below any slice's count.
+
+Stash windows and events
+------------------------
+
+There are 32 windows (CQWIN_BASE_LO, CQWIN_BASE_HI and CQWIN_CTRL). Each has
+a base, a power-of-two size from 64 B to 1 MiB (SIZE_LOG2 6 to 20), a
+partition, an event number and an enable. The base must be aligned to the
+size. When windows overlap, the lowest-numbered enabled window wins. Windows
+are matched in the requester port on the real address of every line request.
+
+A write whose AxUSER bit 4 is low and whose line lies in an enabled window
+pulses ``event_o[EVENT]`` of that window for one cycle once its merged line is
+readable. For a write that hits, that is when the line has been written. For
+a miss it is when the line has been installed, which for a partial write
+follows the fill. A read whose AR handshake comes after the pulse hits on the
+line and returns the written bytes, unless the line was written again or
+evicted in between. Pulses of one event in one cycle, from any slices, merge
+into one, so a burst of several lines may give fewer pulses than lines. A
+tagged write to a window gives no pulse.
+
+If the fill of such a write fails, the event instead follows the B of the
+partial-strobe write that takes the written bytes to memory (see Errors).
+
+As an example, hyd_cqwin(5, base = 0x8_4000_0000, size = 4 KiB, part = 3,
+event = 5) makes lines 0x8_4000_0000 to 0x8_4000_0FC0 stash lines of partition
+3, and every untagged write to them pulses ``event_o[5]``. Firmware zeroes a
+completion queue with full-line writes when it creates the queue. That
+installs every queue line in the stash ways without a fill, so the drive's
+later 16-byte completions hit.
+
+Maintenance and flush
+---------------------
+
+Operations
+~~~~~~~~~~
+
+MAINT_CMD starts an operation in every slice when it is written with START.
+One operation runs at a time. MAINT_STATUS shows BUSY until every slice has
+finished, and then DONE. The range scope uses MAINT_BASE_LO, MAINT_BASE_HI,
+MAINT_LIMIT_LO and MAINT_LIMIT_HI, which name the first and the last line
+included, compared with the real line address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Lines in scope
+     - Writes while it runs
+   * - CLEAN
+     - Dirty lines are written to memory and stay valid and clean.
+     - Normal.
+   * - CLEAN_INV
+     - Dirty lines are written to memory, and every line in scope is
+       invalidated.
+     - Normal.
+   * - FLUSH_ALL
+     - Every dirty line is written to memory and stays valid and clean. The
+       scope is always all.
+     - A write that would make a line dirty is written through.
+
+A line is in the partition scope when its owner is PART, and in the range
+scope when its real line address lies from the base to the limit.
+
+An operation covers what was accepted before it started. When an operation
+starts, the slices first switch to write-through for FLUSH_ALL, and then
+mark the misses in flight (MSHRs) in scope. For CLEAN and FLUSH_ALL every
+MSHR that holds written bytes is marked, and when its fill arrives the line
+is installed clean and written to memory. For CLEAN_INV every MSHR in scope
+is marked, reads included. A marked fill answers its reads, writes its
+written bytes to memory and installs nothing. The walker's first step waits
+until every operation already in the slice pipelines has finished its state
+updates. The operation is done when the walker has covered every set, every
+marked MSHR has retired, and every write to memory it caused has its B.
+
+These guarantees follow:
+
+- At DONE of CLEAN or CLEAN_INV, memory holds every write to a line in scope
+  whose B was received before the START write.
+- At DONE of CLEAN_INV, with no request to the scope after the START write,
+  no line in scope is valid. CLEAN_INV of scope all on a quiet cache
+  therefore leaves it empty, and a bank map write is then accepted.
+- A line allocated after the START write may be dirty (CLEAN) or valid
+  (CLEAN_INV) when the operation ends.
+
+FLUSH_ALL and flush_done
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+FLUSH_ALL ends even while writes continue, because every write that would
+make a line dirty is written through while it runs. Once a slice's walker has
+finished, the slice holds new writes that would make a line dirty in its
+request buffers until every MSHR with written bytes has retired and every
+write-back it queued has its B. Only then does it report its flush done and
+release them. ``flush_done_o`` (and FLUSH_DONE in MAINT_STATUS) rises when
+every slice has reported done, and stays high until the next START.
+
+When ``flush_done_o`` rises, memory holds every write whose B was received
+before that cycle. A write whose B is still in flight may or may not be in
+memory. After a software FLUSH_ALL the slices leave write-through, and new
+writes make lines dirty again.
+
+During a software FLUSH_ALL the walker gets at least every second
+write-back buffer entry that frees, so continuing writes cannot starve it.
+
+Power failure
+~~~~~~~~~~~~~
+
+``power_fail_i`` is asynchronous and active high. It passes through a
+two-flop synchronizer, and the first cycle it is seen high starts FLUSH_ALL
+in every slice by itself. A software operation in progress is replaced, and
+the flush covers everything. The input is latched, so it has no further
+effect until reset. POWER_FAIL in MAINT_STATUS shows it, and FLUSH_DONE and
+``flush_done_o`` rise when the flush ends. BUSY and DONE refer only to
+operations started by START. An operation that the power failure replaced
+is reported done when the flush ends. During the flush the walker has first
+claim on every write-back buffer entry that frees. After the flush the
+slices stay in write-through until reset, and a START write answers
+PSLVERR.
+
+Errors
+------
+
+Data words in the cache are protected by SECDED per 64 bits, tags by parity,
+and every buffer that holds line data keeps a poison bit per 64-bit word.
+Each error sets its bit in ERR_STATUS and IRQ_STATUS, counts in its
+ERR_COUNT register, and is logged in ERR_LOG_INFO and the ERR_LOG_ADDR
+registers if the log holds no earlier error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - What the requester sees
+     - What the cache does
+   * - single-bit data error
+     - Correct data, OKAY.
+     - Corrects the data returned and counts every read that corrects it.
+       The stored word is left as it is.
+   * - double-bit data error or poisoned word
+     - SLVERR on every beat of that line's read.
+     - Logs it. The word stays poisoned through eviction, write-back and
+       refetch, and is written to memory with its WUSER bit set.
+   * - tag parity error
+     - SLVERR on the read beats or the B of the request that saw it.
+     - Invalidates the way and logs the set and way. Dirty data in that way
+       is lost, and the line is read from memory next time.
+   * - memory SLVERR or DECERR on a fill
+     - SLVERR on every read merged into that miss. Writes already had their
+       B with OKAY.
+     - Installs nothing, writes the written bytes to memory with their
+       strobes (the only partial-strobe write), and logs it.
+   * - memory SLVERR or DECERR on a write
+     - Nothing.
+     - Logs it.
+   * - poison bit on RUSER of a fill
+     - SLVERR on reads of that line.
+     - Marks the word poisoned as above.
+
+A write that overwrites a whole poisoned 64-bit word makes it good again. A
+write of part of a poisoned word leaves it poisoned.
+
+ERR_INJECT places errors for tests. A write arms it, and the next data or tag
+write in the chosen slice flips one bit (DOUBLE low) or two bits (DOUBLE
+high). A data injection corrupts word 0 (bytes 0 to 7) of the line written,
+so a test arms it and then writes a full line to the chosen slice on an
+otherwise idle cache. Parity cannot see two flipped tag bits, so a tag
+injection uses one bit.
+
+``irq_o`` is high while any bit of IRQ_STATUS is set whose IRQ_ENABLE bit is
+set. Besides the errors, IRQ_STATUS records the end of an operation, the rise
+of ``flush_done_o`` and the power-fail input.
+
+Where requests meet
+-------------------
+
+The slice of a line is the point of serialization for it. Every line piece
+is performed at its slice as one atomic step, so a read never returns half
+of a write's line piece. Lines of one burst are performed separately. The
+table gives the outcome wherever requests meet, and where it says the order
+is free, the reference model accepts either order and nothing else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - Two ports access one line
+     - The order is free. The slice performs the line pieces one at a time,
+       each seeing all the earlier ones, and two writes leave the bytes of
+       whichever it performed last.
+   * - One port, two requests to one line
+     - Writes are performed in AW order and reads in AR order. A read and a
+       write are in a free order unless the write's B came before the read's
+       AR handshake.
+   * - A read and a write of one line from different ports
+     - The order is free. The read sees the write if the write's B was
+       received before the read's AR handshake, and does not see it if the
+       read's last beat was received before the write's AW handshake.
+   * - A write and a miss in flight that holds reads of the line
+     - The write waits until the miss has answered its reads, so they return
+       the line without it. The write is then performed. Younger requests of
+       the same port to that line wait behind it, and other requests pass.
+   * - A read and a miss in flight that holds writes of the line
+     - The read merges and returns the fetched line with the written bytes.
+   * - A miss and a line under eviction or write-through
+     - The miss returns the latest data. It copies a complete line from the
+       write-back buffer, or, for a partial line, waits for that write's B
+       and reads memory.
+   * - A miss and a write to memory of the same line in flight
+     - The fill read is issued after that write's B.
+   * - More misses than MSHRs
+     - The extra requests wait in their request buffers. Hits and requests
+       to other lines of the same port pass them.
+   * - A maintenance operation and traffic
+     - Traffic continues. The operation covers what was accepted before its
+       START and may or may not cover what comes after.
+   * - A START while an operation is busy
+     - PSLVERR. The running operation is not affected.
+   * - FLUSH_ALL and continuing writes
+     - The writes are written through and the flush ends. After the walkers
+       finish, writes that would dirty a line wait until ``flush_done_o``
+       rises.
+   * - Power failure during a software operation
+     - The operation is replaced by the power-fail flush, which covers
+       everything.
+   * - A bank map write and traffic
+     - AWREADY and ARREADY stay low until the write completes. Requests
+       accepted before it use the old map, and later ones the new map.
+   * - A cap change and resident dirty lines
+     - A cap below a slice's dirty count is rejected with PSLVERR. An
+       accepted cap applies to the next write that would dirty a line.
+   * - A way mask change and resident lines
+     - Lines in excluded ways stay valid, are counted and are written back
+       normally. New allocations use the new mask.
+   * - A window change and traffic
+     - Requests that the port has already matched keep the old window.
+       Resident lines keep their owner and stash flag.
+   * - A window write and a polling read of its line
+     - The order is free until the write's B or its event pulse. A read
+       whose AR handshake follows either returns the written bytes.
+   * - An error injection and traffic
+     - The next data or tag write of the slice is corrupted, whichever
+       request it belongs to.
+
+Reset and initialization
+------------------------
+
+The block has one clock and one reset, so the whole block is one reset
+domain, and a reset of any part of it is a reset of the block. ``rst_ni`` may
+be asserted at any time, asynchronously. Its release is synchronized inside
+the block by two flops. A reset discards everything the block holds. Lines
+are invalidated without being written back, dirty data is lost, counters and
+logs clear, and every register returns to its reset value. The block then
+behaves as after power-up.
+
+Transfers outstanding on any port when reset is asserted are abandoned. The
+block gives no response to a requester port's outstanding requests and
+expects no response to the memory requests it issued before the reset. The
+system must therefore reset its AXI masters on the requester ports, and its
+memory slaves, together with the block. While ``rst_ni`` is low every VALID and
+READY output is low, ``event_o``, ``flush_done_o`` and ``irq_o`` are low, and
+PREADY is low.
+
+After reset each slice invalidates all of its sets, which takes about 520
+cycles. No requester port accepts a transfer while the logic behind it is in
+reset or initializing. AWREADY, ARREADY and WREADY stay low until
+initialization ends, which is within 1,024 cycles of the release of
+``rst_ni``. The APB port works throughout.
+
+In the first cycle that AWREADY or ARREADY is high, a request is accepted
+normally. It sees every way invalid, so a read misses and fills from memory,
+and the reset register values apply: the bank map is disabled, every request
+without a window or tag belongs to partition 0, partition 0 may use every way
+with no dirty cap and no stash lines, the other partitions are uncached, and
+every window is disabled.
+
+Performance
+-----------
+
+The targets below are measured at the top level on the clock of the block.
+A cycle count from event A to event B is the number of rising edges after the
+edge that samples A up to and including the edge that samples B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Target
+     - Bound
+     - How it is measured
+   * - Read hit on an idle slice
+     - exactly 10 cycles
+     - From the AR handshake to the first R beat (RVALID with RREADY held
+       high) of a 64-byte read whose line is in the cache, with no other
+       traffic.
+   * - Hit wait under 80% random load
+     - at most 40 cycles
+     - From the AR handshake to the first R beat of a read burst whose first
+       line hits, counted only for reads whose ARID has no older read
+       outstanding on that port, RREADY held high.
+   * - Window write acknowledge
+     - at most 12 cycles
+     - From the WLAST handshake to BVALID of a one-line write to a window,
+       with no other traffic, BREADY held high and an MSHR free.
+   * - Completion-queue read hits
+     - at least 99.5%
+     - CNT_READ_HIT over CNT_READ_HIT plus CNT_READ_MISS of the queues'
+       partition across 50,000 completions, with 24 queues of 256 entries
+       active and 60% background load.
+   * - FLUSH_ALL, array build
+     - at most 4,400 cycles
+     - From the APB handshake of the START write to the last B on any
+       memory port, with 2,048 dirty lines in every slice and a memory that
+       never stalls and returns the first R beat 60 cycles after AR and B
+       60 cycles after the last W beat.
+
+At a load of L, each requester port offers L/2 lines per cycle of reads and
+L/2 lines per cycle of writes at random addresses and random IDs, with bursts
+of one or more lines. So 80% load is 0.4 lines per cycle of reads and
+0.4 of writes per port. A read counts as a hit when no fill read of its line
+is outstanding at its AR handshake and none is issued before its first R beat.
+
+For the completion-queue target, each of the 24 queues is a 4 KiB window of
+one partition in a page color of its own, with two stash ways and a stash
+limit of at least 1,536 lines. Firmware zeroes each queue with full-line
+writes when it enables the window. A drive port writes 16-byte untagged
+completions round robin over the queues, and after each event the polling
+port reads the completion. The other ports offer the 60% background load
+from other partitions.

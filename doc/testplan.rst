@@ -1,0 +1,383 @@
+Hydroid LLC test plan
+=====================
+
+We verify the cache at the top level against one transaction-level reference
+model, written from the interface specification without reading the RTL.
+Only the hardest units (requester port, slice, registers) also get a
+testbench of their own. Expected values always come from the reference
+model or an independent calculation, never from the design.
+
+Testbench
+---------
+
+The testbench is class-based SystemVerilog without UVM, and both the
+project's simulator and Verilator run it unchanged. It contains:
+
+- an AXI4 master BFM per requester port, issuing constrained-random bursts
+  of every kind, size and alignment with random IDs and AxUSER, and random
+  backpressure on R and B,
+- an AXI4 slave model per memory port with a set latency (60 cycles by
+  default), random backpressure on every channel, R returned out of order
+  across IDs, stored poison bits, and SLVERR or DECERR injected on chosen
+  lines,
+- an APB driver that reads, writes and expects PSLVERR,
+- the reference model, a flat memory with per-partition dirty and stash
+  accounting that predicts read data, response order and the latency bounds,
+- a scoreboard that checks every R beat and every B against the model.
+
+A test is chosen with ``+TEST=name`` and runs on fixed seeds through
+``make test BUILD=array`` or ``make test BUILD=edge SEED=n``. Every test runs
+in both builds unless the tables say otherwise. A cycle watchdog fails a test
+that hangs. Tests print each figure they measure as a line
+``MEASURE name value unit``. The test list marks each test as gating or as a
+known failure with its reason.
+
+Invariants
+----------
+
+These hold in every test, with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Invariant
+     - How it is checked
+   * - Every read returns the last write in slice order.
+     - The scoreboard accepts, for every line piece, exactly the values that
+       a legal serialization allows under the ordering rules of the
+       interface specification, and nothing else.
+   * - No partition's dirty count exceeds its cap.
+     - An assertion in each slice compares every owner's dirty count with
+       its share of the cap, and the testbench reads CNT_DIRTY against
+       PART_DIRTY_CAP after every phase of a test.
+   * - After flush_done the memory model equals the flat model.
+     - On the rise of ``flush_done_o`` the testbench compares the memory
+       model with every write whose B came before it. Writes with B still in
+       flight may take either value.
+   * - The hash is a bijection that preserves color.
+     - A formal proof at ``HydReducedCfg`` shows that the slice's inverse
+       undoes the port's hash for every address and bank map, and that bits
+       39:12 pass unchanged. The same properties run as assertions in
+       simulation.
+   * - The memory ports keep their rules.
+     - The memory model fails on any burst other than 64-byte INCR, an ID
+       outside the specified form, a partial WSTRB outside the fill-error
+       case, more than 64 writes outstanding, a fill read of a line with a
+       write outstanding, or RREADY or BREADY low after reset.
+   * - AXI and APB handshakes follow their protocols.
+     - Concurrent assertions on every channel of every port.
+
+Requirements' corner cases
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``dr02_write_to_evicting_line``
+     - A 16-byte completion write to a line that another port's miss is
+       evicting, with the memory W channel slowed so the write-back entry
+       drains during the copy. The write's bytes and the evicted data both
+       reach memory, and a later read returns the merged line.
+   * - ``way_mask_shrink``
+     - Partition 1 fills ways 0 to 7 with dirty lines, and its way mask then
+       shrinks to ways 8 to 15. The old lines still hit, CNT_VALID and
+       CNT_DIRTY still count them, and eviction and FLUSH_ALL write them to
+       memory.
+   * - ``dr07_flush_at_cap``
+     - FLUSH_ALL issued with a partition at its cap while every port keeps
+       writing to it. The flush must end within 4 x D + 1,000 cycles, where
+       D is the dirty lines per slice at the start, because the walker gets
+       at least every second freed write-back entry.
+   * - ``same_id_four_slices``
+     - Four same-ID reads to four slices, the first missing, with the
+       reorder buffer filled by other IDs. The reads return in AR order and
+       ARREADY stays low only while the buffer is full.
+   * - ``bankmap_reject``
+     - A bank map write on a cache with one valid line answers PSLVERR and
+       leaves BANKMAP unchanged. AWREADY and ARREADY return, and traffic
+       continues with the old hash.
+
+Design-review tests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``dr01_read_then_write``
+     - A read miss on X from one port, then a partial write to X from
+       another before the fill returns. Both complete, the read returns the
+       old line, and a later read returns the merged line.
+   * - ``dr03_full_write_into_fetching_mshr``
+     - A partial write miss, then a full-line write to the same line before
+       the fill, with long memory latency and enough other misses to reuse
+       every MSHR. Both lines read back correctly.
+   * - ``dr04_wrap_offsets``
+     - WRAP reads and writes at every start offset, size and length.
+   * - ``dr06_small_caps``
+     - Caps of 0, 1 and 3 under traffic. Every dirtying write is written
+       through, CNT_DIRTY stays 0, and hit waits stay within the bound.
+   * - ``dr08_flush_partial_misses``
+     - FLUSH_ALL with partial write misses outstanding and no other
+       traffic. Memory equals the model at ``flush_done_o``.
+   * - ``dr08_flush_with_writes``
+     - FLUSH_ALL while every port keeps writing. Memory equals the model at
+       ``flush_done_o``.
+   * - ``dr09_poison``
+     - A double-bit error injected into a dirty line, which is then evicted,
+       refetched, cleaned and written through. Every read of it answers
+       SLVERR, and memory holds its poison bit.
+   * - ``dr10_fill_error_window``
+     - The memory answers SLVERR to the fill of a partial window write.
+       Memory then holds the written bytes, written with partial strobes,
+       the event follows that write's B, and the error is logged.
+   * - ``dr11_bankmap_mid_burst``
+     - A bank map write issued between the beats of a write burst, on an
+       empty cache (accepted) and on a cache with a valid line (PSLVERR).
+       The burst completes in both cases.
+   * - ``dr14_flush_packed``
+     - The flush target with the dirty lines packed into the top eight page
+       colors.
+   * - ``dr16_youngest_copy``
+     - Two writes to one clean line at the cap, with memory backpressure, so
+       two copies wait in the write-back buffer. An eviction and a read
+       follow, and the read returns the second write.
+   * - ``sr1_flush_done_pending_write``
+     - One dirty line, FLUSH_ALL, and 40 cycles later a 16-byte write miss
+       with a 100-cycle memory. ``flush_done_o`` rises only after the
+       write's bytes are in memory.
+   * - ``sr2_power_fail_under_writes``
+     - Power fails with 2,048 dirty lines of one partition per slice while
+       every port streams full-line write misses to another partition. The
+       flush must end within 5,000 cycles, the flush budget plus the drain
+       of the write-back entries and MSHRs already busy.
+   * - ``sr3_fill_error_partial_entry``
+     - A 16-byte write miss whose fill fails, with the memory W channel
+       held, then a read of the line. The read returns memory's bytes merged
+       with the 16 written bytes, or SLVERR, never stale bytes with OKAY.
+   * - ``sr4_flush_inflight_dirty``
+     - FLUSH_ALL started in each of the 12 cycles around a write hit on a
+       clean line and around the fill pass of a partial write miss. Memory
+       equals the model at ``flush_done_o`` in every run.
+   * - ``sr5_clean_inv_outstanding_miss``
+     - One partial write miss and one read miss outstanding, traffic
+       stopped, then CLEAN_INV of scope all. At DONE, CNT_VALID is 0 for
+       every partition and a bank map write is accepted.
+   * - ``sr6_burst_interleave``
+     - A two-line read with ID 1 whose second line misses, then a one-line
+       read hit with ID 2. ID 2's data returns between ID 1's lines within
+       the hit bound.
+
+The cases that the protocol models find are added as directed tests named
+``dr_model_n``, as listed in the protocol models' README.
+
+Feature tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``smoke``
+     - A few reads and writes on every port after initialization.
+   * - ``random_traffic``
+     - Constrained-random traffic of every burst kind from every port, with
+       backpressure on R, B and every memory channel.
+   * - ``burst_kinds``
+     - FIXED, narrow, unaligned and sparse-strobe bursts, and exclusive
+       accesses answered OKAY.
+   * - ``hash_placement``
+     - Misses under several bank maps. Each fill read appears on the memory
+       port and with the ARID slice field that the hash predicts.
+   * - ``partition_ways``
+     - Ordinary and stash placement under way and stash masks, an uncached
+       partition, and stash lines beyond the stash limit installed as
+       ordinary lines, checked through CNT_VALID and CNT_STASH.
+   * - ``high_watermark``
+     - Dirty lines pushed past the high watermark are cleaned in the
+       background until each slice is below its share.
+   * - ``cap_reject``
+     - A cap below a slice's dirty count answers PSLVERR and keeps the old
+       cap, under traffic.
+   * - ``window_rules``
+     - Overlapping windows (the lowest number wins), tagged and untagged
+       writes, default partitions, and PSLVERR for a bad size or base.
+   * - ``event_merge``
+     - Untagged window writes to two slices whose lines become readable in
+       the same cycle give one pulse, and every pulse follows a readable
+       line.
+   * - ``maint_scopes``
+     - CLEAN and CLEAN_INV with scopes all, partition and range, including
+       range edges, and START while busy (PSLVERR).
+   * - ``power_fail_flush``
+     - A power failure on a quiet cache. ``flush_done_o`` rises, later
+       writes reach memory at once, and START answers PSLVERR until reset.
+   * - ``err_single_bit``
+     - An injected single-bit error is corrected and counted on every read.
+   * - ``err_tag_parity``
+     - An injected tag error answers SLVERR, invalidates the way and logs
+       set and way.
+   * - ``err_mem_resp``
+     - SLVERR and DECERR on fills of reads and on write-backs. Status,
+       counters, the first-error log and ``irq_o`` follow IRQ_ENABLE.
+   * - ``regs_access``
+     - Reset values, every RW field, and every PSLVERR rule of the
+       specification through the top-level APB port.
+   * - ``edge_shared_port``
+     - Edge build only. Both slices contend for the shared memory port.
+       Reads and whole write bursts alternate, and the ID slice fields
+       match.
+
+Targets
+-------
+
+Each target test fails when its figure misses the bound in the Performance
+section of the interface specification, measured as that section defines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Test
+     - Measure
+     - Setup
+   * - ``idle_hit_latency``
+     - ``idle_hit_latency``
+     - A line written and then read on an idle cache, from every port to
+       every slice.
+   * - ``load_80``
+     - ``max_hit_wait_80pct``, ``bank_utilization_max``
+     - 80% load over a footprint that gives hits and misses, with a
+       miss-heavy phase that fills the MSHRs and multi-line bursts
+       throughout, about 20,000 cycles.
+   * - ``window_ack_latency``
+     - ``window_ack_latency``
+     - One-line writes to a window on an idle cache, hitting and missing.
+   * - ``cq_hit_rate``
+     - ``cq_read_hit_rate``
+     - The completion-queue setup of the specification, 50,000 completions.
+   * - ``flush_target``
+     - ``flush_all_cycles``
+     - Array build only. The specification's flush setup, with the dirty
+       lines spread over every set.
+
+Reset
+-----
+
+The block has one reset domain, so each test below resets the whole block.
+The BFMs and the memory model reset with it, and the reference model restarts
+from the memory model's contents, since the cache loses its dirty lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``reset_first_access``
+     - Requests are held valid from reset on. They are accepted in the first
+       cycle that AWREADY and ARREADY rise, miss, and see reset register
+       values.
+   * - ``reset_mid_traffic``
+     - Reset asserted at a random cycle of random traffic, then traffic
+       again with an access in the first cycle the ports accept.
+   * - ``reset_mid_flush``
+     - Reset asserted during FLUSH_ALL and during a bank map drain.
+       ``flush_done_o`` is low after reset and the block works normally.
+   * - ``reset_during_init``
+     - Reset asserted again during initialization. No port accepts anything
+       until the second initialization ends, and APB works throughout.
+
+Formal and model runs
+---------------------
+
+The formal run proves the hash properties above, ordering in the reorder
+buffer (same-ID order, nothing lost or duplicated), and the MSHR and
+write-back buffer ownership rules at ``HydReducedCfg``. A bounded proof
+states its depth. The protocol models run through ``make model`` outside CI.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Reached when
+   * - ``read_hit``, ``read_miss``
+     - A read line request hits or allocates.
+   * - ``write_hit_clean``, ``write_hit_dirty``
+     - A write hits a clean or a dirty line.
+   * - ``full_line_write_miss``
+     - A full-line write allocates without a fill read.
+   * - ``merge_read``, ``merge_write``
+     - A read or a write merges into an MSHR.
+   * - ``write_waits_for_reads``
+     - A write waits for an MSHR that holds reads.
+   * - ``mshr_full``
+     - A request waits because every MSHR is busy.
+   * - ``mshr_merge_full``
+     - A request waits because its MSHR holds four merged requests.
+   * - ``copy_from_writeback``
+     - A miss copies its fill from a write-back entry with a full mask.
+   * - ``wait_partial_writeback``
+     - A miss waits for the B of a partial write-back entry.
+   * - ``fill_held_by_tracker``
+     - A fill read is held for a write of its line.
+   * - ``tracker_full``
+     - The memory port has 64 writes outstanding.
+   * - ``rob_full``
+     - ARREADY is low because the reorder buffer is full.
+   * - ``credits_exhausted``
+     - A port waits for a request-buffer credit.
+   * - ``wrap_mid_line``
+     - A WRAP burst starts in the middle of a line.
+   * - ``r_interleave``
+     - R beats of two IDs interleave at a line boundary.
+   * - ``write_through_cap``
+     - A dirtying write is written through at the cap.
+   * - ``zero_share``
+     - A write of a partition whose cap share is zero.
+   * - ``high_watermark_clean``
+     - The walker cleans a partition in the background.
+   * - ``stash_install``, ``stash_over_limit``
+     - A stash line is installed in a stash way, or as ordinary past the
+       limit.
+   * - ``no_allowed_way``
+     - A miss of an uncached partition completes without installing.
+   * - ``event_pulse``, ``event_merged``
+     - An event pulses, or two pulses of one event fall in one cycle.
+   * - ``fill_error_partial_write``
+     - The partial-strobe write after a fill error.
+   * - ``poison_wuser``, ``poison_ruser``
+     - A poisoned word leaves on WUSER, or arrives on RUSER.
+   * - ``ecc_single``, ``ecc_double``, ``tag_parity``
+     - Each error kind is detected.
+   * - ``bankmap_accept``, ``bankmap_reject``, ``bankmap_mid_burst``
+     - A bank map write is committed, rejected, or drains a half-received
+       burst.
+   * - ``maint_op_scope``
+     - Each operation with each scope (a cross).
+   * - ``maint_busy_reject``
+     - START while busy.
+   * - ``flush_hold_writes``
+     - A write is held between the walkers' end and ``flush_done_o``.
+   * - ``flush_walker_claim``
+     - The walker takes a freed write-back entry ahead of a waiting fill
+       pass.
+   * - ``power_fail_during_op``
+     - Power fails during a software operation.
+   * - ``reset_mid_traffic``, ``first_cycle_access``
+     - Reset with requests outstanding, and a handshake in the first cycle
+       the ports accept.
+   * - ``edge_arbitration``
+     - Both edge slices request the shared memory port in one cycle.
