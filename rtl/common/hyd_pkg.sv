@@ -161,7 +161,7 @@ package hyd_pkg;
     logic [FoldWidth-1:0] fold;
     fold = '0;
     for (int unsigned k = 0; k < NumBankBits; k++) begin
-      if (map.enable[k] && addr[map.position[k]]) begin
+      if (map.enable[k] && (map.position[k] < BitPosWidth'(AddrWidth)) && addr[map.position[k]]) begin
         fold = fold ^ FoldMatrix[k];
       end
     end

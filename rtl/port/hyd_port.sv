@@ -1,0 +1,292 @@
+// Requester port front end
+//
+// The AXI4 slave side splits reads into line pieces with reorder-buffer entries
+// and collects writes into whole-line requests. Both sources hold one hashed
+// line request each, and an age-bounded round robin sends at most one per cycle
+// to the crossbar, each only with a credit for its slice and bank, so a source
+// stuck on one buffer never holds up the other.
+module hyd_port #(
+    parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
+    parameter type axi_req_t = hyd_pkg::hyd_req_axi_req_t,
+    parameter type axi_rsp_t = hyd_pkg::hyd_req_axi_rsp_t,
+    parameter int unsigned PortId = 0
+) (
+    input  logic                                                                   clk_i,
+    input  logic                                                                   rst_ni,
+    input  axi_req_t                                                               axi_req_i,
+    output axi_rsp_t                                                               axi_rsp_o,
+    input  hyd_pkg::hyd_reg_cfg_t                                                  reg_cfg_i,
+    input  logic                                                                   accept_i,
+    output logic                                                                   line_req_valid_o,
+    output hyd_pkg::hyd_line_req_t                                                 line_req_o,
+    input  logic                   [Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0] credit_i,
+    input  logic                                                                   rd_beat_valid_i,
+    input  hyd_pkg::hyd_rd_beat_t                                                  rd_beat_i,
+    input  logic                   [Cfg.NumSlices-1:0]                             ack_valid_i,
+    input  hyd_pkg::hyd_wr_ack_t   [Cfg.NumSlices-1:0]                             ack_i,
+    output logic                                                                   idle_o
+);
+
+  import hyd_pkg::*;
+
+  localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
+  localparam int unsigned RobIdxBits = $clog2(Cfg.RobEntries);
+  localparam int unsigned TrackEntries = 32;
+  localparam int unsigned TrackIdxBits = $clog2(TrackEntries);
+  localparam int unsigned CreditWidth = $clog2(Cfg.ReqBufDepth + 1);
+
+  // Read side
+  logic ar_ready;
+  logic rob_free_valid;
+  logic [RobIdxBits-1:0] rob_free_idx;
+  logic rob_alloc;
+  logic [ReqIdWidth-1:0] rob_alloc_id;
+  logic [LineOffsetWidth-1:0] rob_alloc_offset;
+  logic [2:0] rob_alloc_size;
+  logic [LineOffsetWidth-1:0] rob_alloc_wrap;
+  logic [LineOffsetWidth:0] rob_alloc_beats;
+  logic rob_alloc_last;
+  logic rd_req_valid;
+  hyd_line_req_t rd_req;
+  logic rd_req_ready;
+  logic ar_idle;
+  logic r_valid;
+  hyd_req_r_t r_beat;
+  logic rob_idle;
+
+  hyd_port_ar #(
+      .Cfg(Cfg),
+      .PortId(PortId)
+  ) u_ar (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ar_i(axi_req_i.ar),
+      .ar_valid_i(axi_req_i.ar_valid),
+      .ar_ready_o(ar_ready),
+      .accept_i(accept_i),
+      .bankmap_i(reg_cfg_i.bankmap),
+      .windows_i(reg_cfg_i.window),
+      .default_part_i(reg_cfg_i.default_part[PortId]),
+      .rob_free_valid_i(rob_free_valid),
+      .rob_free_idx_i(rob_free_idx),
+      .rob_alloc_o(rob_alloc),
+      .rob_alloc_id_o(rob_alloc_id),
+      .rob_alloc_offset_o(rob_alloc_offset),
+      .rob_alloc_size_o(rob_alloc_size),
+      .rob_alloc_wrap_o(rob_alloc_wrap),
+      .rob_alloc_beats_o(rob_alloc_beats),
+      .rob_alloc_last_o(rob_alloc_last),
+      .req_valid_o(rd_req_valid),
+      .req_o(rd_req),
+      .req_ready_i(rd_req_ready),
+      .idle_o(ar_idle)
+  );
+
+  hyd_port_rob #(
+      .Cfg(Cfg)
+  ) u_rob (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .free_valid_o(rob_free_valid),
+      .free_idx_o(rob_free_idx),
+      .alloc_i(rob_alloc),
+      .alloc_id_i(rob_alloc_id),
+      .alloc_offset_i(rob_alloc_offset),
+      .alloc_size_i(rob_alloc_size),
+      .alloc_wrap_i(rob_alloc_wrap),
+      .alloc_beats_i(rob_alloc_beats),
+      .alloc_last_i(rob_alloc_last),
+      .rd_beat_valid_i(rd_beat_valid_i),
+      .rd_beat_i(rd_beat_i),
+      .r_valid_o(r_valid),
+      .r_o(r_beat),
+      .r_ready_i(axi_req_i.r_ready),
+      .idle_o(rob_idle)
+  );
+
+  // Write side
+  logic aw_ready;
+  logic w_ready;
+  logic track_free_valid;
+  logic [TrackIdxBits-1:0] track_free_idx;
+  logic track_alloc;
+  logic [ReqIdWidth-1:0] track_alloc_id;
+  logic issue;
+  logic [TrackIdxBits-1:0] issue_tag;
+  logic issue_last;
+  logic wr_req_valid;
+  hyd_line_req_t wr_req;
+  logic wr_req_ready;
+  logic wr_idle;
+  logic b_valid;
+  hyd_req_b_t b_beat;
+  logic bresp_idle;
+
+  hyd_port_wr #(
+      .PortId(PortId),
+      .TrackEntries(TrackEntries)
+  ) u_wr (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .aw_i(axi_req_i.aw),
+      .aw_valid_i(axi_req_i.aw_valid),
+      .aw_ready_o(aw_ready),
+      .w_i(axi_req_i.w),
+      .w_valid_i(axi_req_i.w_valid),
+      .w_ready_o(w_ready),
+      .accept_i(accept_i),
+      .bankmap_i(reg_cfg_i.bankmap),
+      .windows_i(reg_cfg_i.window),
+      .default_part_i(reg_cfg_i.default_part[PortId]),
+      .track_free_valid_i(track_free_valid),
+      .track_free_idx_i(track_free_idx),
+      .track_alloc_o(track_alloc),
+      .track_alloc_id_o(track_alloc_id),
+      .issue_o(issue),
+      .issue_tag_o(issue_tag),
+      .issue_last_o(issue_last),
+      .req_valid_o(wr_req_valid),
+      .req_o(wr_req),
+      .req_ready_i(wr_req_ready),
+      .idle_o(wr_idle)
+  );
+
+  hyd_port_bresp #(
+      .Cfg(Cfg),
+      .TrackEntries(TrackEntries)
+  ) u_bresp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .free_valid_o(track_free_valid),
+      .free_idx_o(track_free_idx),
+      .alloc_i(track_alloc),
+      .alloc_id_i(track_alloc_id),
+      .issue_i(issue),
+      .issue_tag_i(issue_tag),
+      .issue_last_i(issue_last),
+      .ack_valid_i(ack_valid_i),
+      .ack_i(ack_i),
+      .b_valid_o(b_valid),
+      .b_o(b_beat),
+      .b_ready_i(axi_req_i.b_ready),
+      .idle_o(bresp_idle)
+  );
+
+  // AXI responses
+  always_comb begin
+    axi_rsp_o = '0;
+    axi_rsp_o.aw_ready = aw_ready;
+    axi_rsp_o.ar_ready = ar_ready;
+    axi_rsp_o.w_ready = w_ready;
+    axi_rsp_o.b_valid = b_valid;
+    axi_rsp_o.b = b_beat;
+    axi_rsp_o.r_valid = r_valid;
+    axi_rsp_o.r = r_beat;
+  end
+
+  // Credits per slice and bank
+  logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0][CreditWidth-1:0] credit_q;
+  logic [SliceBits-1:0] rd_slice;
+  logic rd_bank;
+  logic [SliceBits-1:0] wr_slice;
+  logic wr_bank;
+  logic [SliceBits-1:0] out_slice;
+  logic out_bank;
+  logic rd_credit_ok;
+  logic wr_credit_ok;
+
+  assign rd_slice = rd_req.line[SliceBits-1:0];
+  assign rd_bank = rd_req.line[SliceBits];
+  assign wr_slice = wr_req.line[SliceBits-1:0];
+  assign wr_bank = wr_req.line[SliceBits];
+  assign out_slice = line_req_o.line[SliceBits-1:0];
+  assign out_bank = line_req_o.line[SliceBits];
+  assign rd_credit_ok = credit_q[rd_slice][rd_bank] != '0;
+  assign wr_credit_ok = credit_q[wr_slice][wr_bank] != '0;
+
+  logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0] spend;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Cfg.NumSlices; s++) begin
+      for (int unsigned b = 0; b < BanksPerSlice; b++) begin
+        spend[s][b] = line_req_valid_o && (out_slice == SliceBits'(s)) && (out_bank == b[0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= {(Cfg.NumSlices * BanksPerSlice) {CreditWidth'(Cfg.ReqBufDepth)}};
+    end else begin
+      for (int unsigned s = 0; s < Cfg.NumSlices; s++) begin
+        for (int unsigned b = 0; b < BanksPerSlice; b++) begin
+          credit_q[s][b] <= credit_q[s][b] + CreditWidth'(credit_i[s][b]) -
+              CreditWidth'(spend[s][b]);
+        end
+      end
+    end
+  end
+
+  // One line request per cycle
+  localparam int unsigned ReadSource = 0;
+  localparam int unsigned WriteSource = 1;
+
+  logic [1:0] source_req;
+  logic [1:0] source_grant;
+  logic source_idx;
+  logic source_valid;
+
+  assign source_req[ReadSource]  = rd_req_valid && rd_credit_ok;
+  assign source_req[WriteSource] = wr_req_valid && wr_credit_ok;
+
+  hyd_rr_arb #(
+      .N(2),
+      .AgeLimit(16)
+  ) u_source_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(source_req),
+      .urgent_i('0),
+      .advance_i(source_valid),
+      .grant_o(source_grant),
+      .grant_idx_o(source_idx),
+      .grant_valid_o(source_valid)
+  );
+
+  assign rd_req_ready = source_grant[ReadSource];
+  assign wr_req_ready = source_grant[WriteSource];
+  assign line_req_valid_o = source_valid;
+  assign line_req_o = source_idx ? wr_req : rd_req;
+
+  assign idle_o = ar_idle && rob_idle && wr_idle && bresp_idle;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  initial begin
+    assert (Cfg.NumSlices >= 2 && (Cfg.NumSlices & (Cfg.NumSlices - 1)) == 0)
+    else $error("hyd_port: slice count must be a power of two, at least 2");
+    assert (Cfg.RobEntries <= (1 << RobIdxWidth) && TrackEntries <= (1 << RobIdxWidth))
+    else $error("hyd_port: tags do not fit the line request");
+  end
+
+  // Credits stay within the buffer depth
+  for (genvar s = 0; s < Cfg.NumSlices; s++) begin : gen_credit_check
+    for (genvar b = 0; b < BanksPerSlice; b++) begin : gen_bank
+      assert property (credit_q[s][b] <= CreditWidth'(Cfg.ReqBufDepth))
+      else $error("hyd_port: credit counter overflow");
+      assert property (credit_q[s][b] == '0 |-> !(line_req_valid_o &&
+          out_slice == SliceBits'(s) && out_bank == 1'(b)))
+      else $error("hyd_port: line request sent without a credit");
+      assert property (credit_q[s][b] == CreditWidth'(Cfg.ReqBufDepth) |-> !credit_i[s][b])
+      else $error("hyd_port: credit returned to a full counter");
+    end
+  end
+
+  assert property (line_req_valid_o |-> line_req_o.port == PortIdWidth'(PortId))
+  else $error("hyd_port: wrong port number on a line request");
+`endif
+
+endmodule

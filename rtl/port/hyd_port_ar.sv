@@ -1,0 +1,255 @@
+// Read address stage and read line splitter
+//
+// The AR register doubles as the splitter state. Each cycle the splitter cuts
+// the next line piece off the burst, takes a reorder-buffer entry for it and
+// registers the hashed line request with its window attributes. A WRAP burst
+// over several lines wraps at a line boundary, so a start in mid-line gives
+// that line two pieces.
+module hyd_port_ar #(
+    parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
+    parameter int unsigned PortId = 0
+) (
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  hyd_pkg::hyd_req_ax_t                                    ar_i,
+    input  logic                                                    ar_valid_i,
+    output logic                                                    ar_ready_o,
+    input  logic                                                    accept_i,
+    input  hyd_pkg::hyd_bankmap_t                                   bankmap_i,
+    input  hyd_pkg::hyd_window_cfg_t [     hyd_pkg::NumWindows-1:0] windows_i,
+    input  logic                     [    hyd_pkg::PartIdWidth-1:0] default_part_i,
+    input  logic                                                    rob_free_valid_i,
+    input  logic                     [  $clog2(Cfg.RobEntries)-1:0] rob_free_idx_i,
+    output logic                                                    rob_alloc_o,
+    output logic                     [     hyd_pkg::ReqIdWidth-1:0] rob_alloc_id_o,
+    output logic                     [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_offset_o,
+    output logic                     [                         2:0] rob_alloc_size_o,
+    output logic                     [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_wrap_o,
+    output logic                     [  hyd_pkg::LineOffsetWidth:0] rob_alloc_beats_o,
+    output logic                                                    rob_alloc_last_o,
+    output logic                                                    req_valid_o,
+    output hyd_pkg::hyd_line_req_t                                  req_o,
+    input  logic                                                    req_ready_i,
+    output logic                                                    idle_o
+);
+
+  import hyd_pkg::*;
+
+  localparam int unsigned RobIdxBits = $clog2(Cfg.RobEntries);
+  localparam int unsigned BeatCountWidth = 9;
+  localparam int unsigned PieceBeatWidth = LineOffsetWidth + 1;
+  localparam int unsigned ContainerWidth = 10;
+  localparam int unsigned WrapLineWidth = 3;
+  localparam logic [2:0] MaxSize = 3'd5;
+
+  // Splitter state (the AR register)
+  logic split_valid_q;
+  logic [LineAddrWidth-1:0] line_q;
+  logic [LineOffsetWidth-1:0] offset_q;
+  logic [BeatCountWidth-1:0] left_q;
+  logic [2:0] size_q;
+  logic single_q;
+  logic wrap_q;
+  logic [WrapLineWidth-1:0] wrap_lines_q;
+  logic [LineOffsetWidth-1:0] beat_wrap_q;
+  logic [ReqIdWidth-1:0] id_q;
+  logic [ReqUserWidth-1:0] user_q;
+  logic out_of_reset_q;
+
+  // Stage-2 request register
+  logic req_valid_q;
+  logic [LineAddrWidth-1:0] req_line_q;
+  logic [RobIdxBits-1:0] req_tag_q;
+  logic req_crit_q;
+  logic [PartIdWidth-1:0] req_part_q;
+  logic req_stash_q;
+  logic req_window_hit_q;
+  logic [EventIdWidth-1:0] req_event_id_q;
+  logic req_event_en_q;
+
+  logic ar_handshake;
+  logic emit;
+  logic stage2_free;
+
+  // Burst decode at the AR handshake
+  logic [ContainerWidth-1:0] container;
+  logic is_fixed;
+  logic is_wrap;
+  logic wrap_in_line;
+
+  assign container = ContainerWidth'({1'b0, ar_i.len[3:0]} + 5'd1) << ar_i.size;
+  assign is_fixed = (ar_i.burst == BurstFixed);
+  assign is_wrap = (ar_i.burst == BurstWrap);
+  assign wrap_in_line = is_wrap && (container <= ContainerWidth'(LineBytes));
+
+  // Current piece
+  logic [LineOffsetWidth-1:0] size_mask;
+  logic [LineOffsetWidth-1:0] aligned_offset;
+  logic [PieceBeatWidth-1:0] line_beats;
+  logic [BeatCountWidth-1:0] piece_beats;
+  logic last_piece;
+  logic [LineAddrWidth-1:0] line_inc;
+  logic [LineAddrWidth-1:0] next_line;
+  logic [LineAddrWidth-1:0] wrap_mask_line;
+
+  assign size_mask = LineOffsetWidth'((7'd1 << size_q) - 7'd1);
+  assign aligned_offset = offset_q & ~size_mask;
+  assign line_beats = (PieceBeatWidth'(LineBytes) - {1'b0, aligned_offset}) >> size_q;
+  assign last_piece = single_q || (left_q <= BeatCountWidth'(line_beats));
+  assign piece_beats = last_piece ? left_q : BeatCountWidth'(line_beats);
+
+  assign line_inc = line_q + 1'b1;
+  assign wrap_mask_line = LineAddrWidth'(wrap_lines_q);
+  assign next_line = wrap_q ? ((line_q & ~wrap_mask_line) | (line_inc & wrap_mask_line)) : line_inc;
+
+  // Window match on the real line
+  logic [PartIdWidth-1:0] win_part;
+  logic win_stash;
+  logic win_hit;
+  logic [EventIdWidth-1:0] win_event_id;
+  logic win_event_en;
+
+  hyd_port_window u_window (
+      .line_i(line_q),
+      .write_i(1'b0),
+      .user_i(user_q),
+      .windows_i(windows_i),
+      .default_part_i(default_part_i),
+      .part_o(win_part),
+      .stash_o(win_stash),
+      .window_hit_o(win_hit),
+      .event_id_o(win_event_id),
+      .event_en_o(win_event_en)
+  );
+
+  // Flow control
+  assign stage2_free = !req_valid_q || req_ready_i;
+  assign emit = split_valid_q && rob_free_valid_i && stage2_free;
+  assign ar_ready_o = out_of_reset_q && accept_i && rob_free_valid_i &&
+      (!split_valid_q || (emit && last_piece));
+  assign ar_handshake = ar_valid_i && ar_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Splitter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_valid_q <= 1'b0;
+      line_q <= '0;
+      offset_q <= '0;
+      left_q <= '0;
+      size_q <= '0;
+      single_q <= 1'b0;
+      wrap_q <= 1'b0;
+      wrap_lines_q <= '0;
+      beat_wrap_q <= '0;
+      id_q <= '0;
+      user_q <= '0;
+    end else if (ar_handshake) begin
+      split_valid_q <= 1'b1;
+      line_q <= ar_i.addr[AddrWidth-1:LineOffsetWidth];
+      offset_q <= ar_i.addr[LineOffsetWidth-1:0];
+      left_q <= BeatCountWidth'(ar_i.len) + 1'b1;
+      size_q <= ar_i.size;
+      // A FIXED read is one line request whose beats all return the same bytes.
+      // That is a legal answer, because AXI orders no beat of a burst against
+      // writes from elsewhere. A WRAP inside one line is one piece as well.
+      single_q <= is_fixed || wrap_in_line;
+      wrap_q <= is_wrap && !wrap_in_line;
+      wrap_lines_q <= WrapLineWidth'((container >> LineOffsetWidth) - 1'b1);
+      beat_wrap_q <= is_fixed ? '0 : LineOffsetWidth'(container - 1'b1);
+      id_q <= ar_i.id;
+      user_q <= ar_i.user;
+    end else if (emit) begin
+      split_valid_q <= !last_piece;
+      line_q <= next_line;
+      offset_q <= '0;
+      left_q <= left_q - piece_beats;
+    end
+  end
+
+  // Reorder-buffer entry
+  assign rob_alloc_o = emit;
+  assign rob_alloc_id_o = id_q;
+  assign rob_alloc_offset_o = offset_q;
+  assign rob_alloc_size_o = size_q;
+  assign rob_alloc_wrap_o = single_q ? beat_wrap_q : '1;
+  assign rob_alloc_beats_o = PieceBeatWidth'(piece_beats);
+  assign rob_alloc_last_o = last_piece;
+
+  // Stage-2 request register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_line_q <= '0;
+      req_tag_q <= '0;
+      req_crit_q <= 1'b0;
+      req_part_q <= '0;
+      req_stash_q <= 1'b0;
+      req_window_hit_q <= 1'b0;
+      req_event_id_q <= '0;
+      req_event_en_q <= 1'b0;
+    end else if (stage2_free) begin
+      req_valid_q <= emit;
+      if (emit) begin
+        req_line_q <= line_hash(line_q, bankmap_i);
+        req_tag_q <= rob_free_idx_i;
+        req_crit_q <= offset_q[LineOffsetWidth-1];
+        req_part_q <= win_part;
+        req_stash_q <= win_stash;
+        req_window_hit_q <= win_hit;
+        req_event_id_q <= win_event_id;
+        req_event_en_q <= win_event_en;
+      end
+    end
+  end
+
+  always_comb begin
+    req_o = '0;
+    req_o.write = 1'b0;
+    req_o.line = req_line_q;
+    req_o.port = PortIdWidth'(PortId);
+    req_o.tag = RobIdxWidth'(req_tag_q);
+    req_o.crit_beat = req_crit_q;
+    req_o.part = req_part_q;
+    req_o.stash = req_stash_q;
+    req_o.window_hit = req_window_hit_q;
+    req_o.event_id = req_event_id_q;
+    req_o.event_en = req_event_en_q;
+  end
+
+  assign req_valid_o = req_valid_q;
+  assign idle_o = !split_valid_q && !req_valid_q;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // AR handshake stability
+  assert property (ar_valid_i && !ar_ready_o |=> ar_valid_i)
+  else $error("hyd_port_ar: ARVALID dropped before ARREADY");
+  assert property (ar_valid_i && !ar_ready_o |=> $stable(ar_i))
+  else $error("hyd_port_ar: AR payload changed before ARREADY");
+  assert property (ar_handshake |-> ar_i.size <= MaxSize)
+  else $error("hyd_port_ar: ARSIZE wider than the bus");
+  assert property (ar_handshake && ar_i.burst == BurstWrap |->
+      ar_i.len inside {8'd1, 8'd3, 8'd7, 8'd15})
+  else $error("hyd_port_ar: WRAP length not 2, 4, 8 or 16");
+
+  // Request register holds until taken
+  assert property (req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  else $error("hyd_port_ar: line request changed while waiting");
+  assert property (emit |-> piece_beats != '0)
+  else $error("hyd_port_ar: empty line piece");
+  assert property (rob_alloc_o |-> rob_free_valid_i)
+  else $error("hyd_port_ar: reorder entry taken while none is free");
+`endif
+
+endmodule

@@ -1,0 +1,478 @@
+// Read reorder buffer and R channel
+//
+// Every read line piece owns one entry from its request until its last R beat
+// and the second beat of its line are through. Line data lands in a 1R1W RAM,
+// while flops keep the piece, its arrival and error bits and a chain of entries
+// with the same ARID, so an entry starts on R once its first needed beat is in
+// and its predecessor has drained. One engine streams a started entry to its
+// end, and a beat for that entry bypasses the RAM in the cycle it arrives.
+module hyd_port_rob #(
+    parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    output logic                                                 free_valid_o,
+    output logic                  [  $clog2(Cfg.RobEntries)-1:0] free_idx_o,
+    input  logic                                                 alloc_i,
+    input  logic                  [     hyd_pkg::ReqIdWidth-1:0] alloc_id_i,
+    input  logic                  [hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
+    input  logic                  [                         2:0] alloc_size_i,
+    input  logic                  [hyd_pkg::LineOffsetWidth-1:0] alloc_wrap_i,
+    input  logic                  [  hyd_pkg::LineOffsetWidth:0] alloc_beats_i,
+    input  logic                                                 alloc_last_i,
+    input  logic                                                 rd_beat_valid_i,
+    input  hyd_pkg::hyd_rd_beat_t                                rd_beat_i,
+    output logic                                                 r_valid_o,
+    output hyd_pkg::hyd_req_r_t                                  r_o,
+    input  logic                                                 r_ready_i,
+    output logic                                                 idle_o
+);
+
+  import hyd_pkg::*;
+
+  localparam int unsigned Entries = Cfg.RobEntries;
+  localparam int unsigned IdxWidth = $clog2(Entries);
+  localparam int unsigned RamDepth = Entries * BeatsPerLine;
+  localparam int unsigned OffsetWidth = LineOffsetWidth;
+  localparam int unsigned CountWidth = LineOffsetWidth + 1;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+
+  // Entry state
+  logic [Entries-1:0] valid_q;
+  logic [Entries-1:0][ReqIdWidth-1:0] id_q;
+  logic [Entries-1:0][OffsetWidth-1:0] offset_q;
+  logic [Entries-1:0][2:0] size_q;
+  logic [Entries-1:0][OffsetWidth-1:0] wrap_q;
+  logic [Entries-1:0][CountWidth-1:0] beats_q;
+  logic [Entries-1:0] last_q;
+  logic [Entries-1:0][BeatsPerLine-1:0] arrived_q;
+  logic [Entries-1:0][BeatsPerLine-1:0] err_q;
+  logic [Entries-1:0] head_ok_q;
+  logic [Entries-1:0] tail_q;
+  logic [Entries-1:0] has_next_q;
+  logic [Entries-1:0][IdxWidth-1:0] next_q;
+  logic [Entries-1:0] started_q;
+  logic [Entries-1:0] streamed_q;
+
+  // Free entry, found one cycle ahead
+  logic free_valid_q;
+  logic [IdxWidth-1:0] free_idx_q;
+  logic [Entries-1:0] free_after_alloc;
+  logic free_found;
+  logic [IdxWidth-1:0] free_next;
+
+  always_comb begin
+    free_after_alloc = ~valid_q;
+    if (alloc_i) begin
+      free_after_alloc[free_idx_q] = 1'b0;
+    end
+    free_found = |free_after_alloc;
+    free_next  = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (free_after_alloc[e]) begin
+        free_next = IdxWidth'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_idx_q   <= '0;
+    end else begin
+      free_valid_q <= free_found;
+      free_idx_q   <= free_next;
+    end
+  end
+
+  assign free_valid_o = free_valid_q;
+  assign free_idx_o   = free_idx_q;
+
+  // Same-ID tail lookup
+  logic [Entries-1:0] tail_match;
+  logic pred_found;
+  logic [IdxWidth-1:0] pred_idx;
+
+  always_comb begin
+    pred_idx = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      tail_match[e] = valid_q[e] && tail_q[e] && (id_q[e] == alloc_id_i);
+      if (tail_match[e]) begin
+        pred_idx = IdxWidth'(e);
+      end
+    end
+    pred_found = |tail_match;
+  end
+
+  // Entries ready to start from registered state
+  logic [Entries-1:0] eligible;
+  logic [Entries-1:0] grant_onehot;
+  logic [IdxWidth-1:0] grant_idx;
+  logic grant_valid;
+  logic load_grant;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      eligible[e] = valid_q[e] && head_ok_q[e] && !started_q[e] &&
+          arrived_q[e][offset_q[e][OffsetWidth-1]];
+    end
+  end
+
+  hyd_rr_arb #(
+      .N(Entries),
+      .AgeLimit(16)
+  ) u_start_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(eligible),
+      .urgent_i('0),
+      .advance_i(load_grant),
+      .grant_o(grant_onehot),
+      .grant_idx_o(grant_idx),
+      .grant_valid_o(grant_valid)
+  );
+
+  // R engine state
+  logic eng_active_q;
+  logic [IdxWidth-1:0] eng_entry_q;
+  logic [OffsetWidth-1:0] eng_offset_q;
+  logic [2:0] eng_size_q;
+  logic [OffsetWidth-1:0] eng_wrap_q;
+  logic [CountWidth-1:0] eng_left_q;
+  logic eng_last_q;
+  logic [ReqIdWidth-1:0] eng_id_q;
+
+  // RAM read in flight and its beat
+  logic ram_pending_q;
+  hyd_req_r_t ram_beat_q;
+
+  // R queue
+  hyd_req_r_t queue_data;
+  hyd_req_r_t queue_out;
+  logic queue_push;
+  logic queue_empty;
+  logic queue_full;
+  logic [QueueCountWidth-1:0] queue_count;
+  logic queue_space;
+
+  assign queue_space = (QueueCountWidth'(queue_count) + QueueCountWidth'(ram_pending_q)) <
+      QueueCountWidth'(QueueDepth);
+
+  // Start straight from an arriving first beat
+  logic [IdxWidth-1:0] beat_entry;
+  logic direct_start;
+
+  assign beat_entry = rd_beat_i.tag[IdxWidth-1:0];
+  assign direct_start = rd_beat_valid_i && !eng_active_q && !grant_valid &&
+      valid_q[beat_entry] && head_ok_q[beat_entry] && !started_q[beat_entry] &&
+      (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
+      queue_space && !ram_pending_q;
+
+  // Current beat
+  logic cur_active;
+  logic [IdxWidth-1:0] cur_entry;
+  logic [OffsetWidth-1:0] cur_offset;
+  logic [2:0] cur_size;
+  logic [OffsetWidth-1:0] cur_wrap;
+  logic [CountWidth-1:0] cur_left;
+  logic cur_last;
+  logic [ReqIdWidth-1:0] cur_id;
+  logic cur_half;
+  logic from_ram;
+  logic from_bypass;
+  logic issue;
+  logic finish;
+  logic cur_err;
+  logic [OffsetWidth-1:0] size_mask;
+  logic [OffsetWidth-1:0] aligned_offset;
+  logic [OffsetWidth-1:0] stepped_offset;
+  logic [OffsetWidth-1:0] next_offset;
+
+  always_comb begin
+    if (eng_active_q) begin
+      cur_entry = eng_entry_q;
+      cur_offset = eng_offset_q;
+      cur_size = eng_size_q;
+      cur_wrap = eng_wrap_q;
+      cur_left = eng_left_q;
+      cur_last = eng_last_q;
+      cur_id = eng_id_q;
+    end else begin
+      cur_entry = beat_entry;
+      cur_offset = offset_q[beat_entry];
+      cur_size = size_q[beat_entry];
+      cur_wrap = wrap_q[beat_entry];
+      cur_left = beats_q[beat_entry];
+      cur_last = last_q[beat_entry];
+      cur_id = id_q[beat_entry];
+    end
+  end
+
+  assign cur_active = eng_active_q || direct_start;
+  assign cur_half = cur_offset[OffsetWidth-1];
+  assign from_ram = arrived_q[cur_entry][cur_half];
+  assign from_bypass = rd_beat_valid_i && (beat_entry == cur_entry) &&
+      (rd_beat_i.beat == cur_half) && !ram_pending_q;
+  assign issue = cur_active && queue_space && (from_ram || from_bypass);
+  assign finish = issue && (cur_left == CountWidth'(1));
+  assign cur_err = from_ram ? err_q[cur_entry][cur_half] : rd_beat_i.err;
+  assign load_grant = grant_valid && (!eng_active_q || finish);
+
+  // Next beat address inside the line; the wrap mask keeps FIXED and short WRAP in place
+  assign size_mask = OffsetWidth'((7'd1 << cur_size) - 7'd1);
+  assign aligned_offset = cur_offset & ~size_mask;
+  assign stepped_offset = aligned_offset + OffsetWidth'(7'd1 << cur_size);
+  assign next_offset = (aligned_offset & ~cur_wrap) | (stepped_offset & cur_wrap);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_active_q <= 1'b0;
+      eng_entry_q <= '0;
+      eng_offset_q <= '0;
+      eng_size_q <= '0;
+      eng_wrap_q <= '0;
+      eng_left_q <= '0;
+      eng_last_q <= 1'b0;
+      eng_id_q <= '0;
+    end else if (load_grant) begin
+      eng_active_q <= 1'b1;
+      eng_entry_q <= grant_idx;
+      eng_offset_q <= offset_q[grant_idx];
+      eng_size_q <= size_q[grant_idx];
+      eng_wrap_q <= wrap_q[grant_idx];
+      eng_left_q <= beats_q[grant_idx];
+      eng_last_q <= last_q[grant_idx];
+      eng_id_q <= id_q[grant_idx];
+    end else if (finish) begin
+      eng_active_q <= 1'b0;
+    end else if (issue) begin
+      eng_active_q <= 1'b1;
+      eng_entry_q <= cur_entry;
+      eng_offset_q <= next_offset;
+      eng_size_q <= cur_size;
+      eng_wrap_q <= cur_wrap;
+      eng_left_q <= cur_left - 1'b1;
+      eng_last_q <= cur_last;
+      eng_id_q <= cur_id;
+    end
+  end
+
+  // Line data RAM, two beats per entry
+  logic ram_read;
+  logic [$clog2(RamDepth)-1:0] ram_raddr;
+  logic [$clog2(RamDepth)-1:0] ram_waddr;
+  logic [DataWidth-1:0] ram_rdata;
+
+  assign ram_read  = issue && from_ram;
+  assign ram_raddr = {cur_entry, cur_half};
+  assign ram_waddr = {beat_entry, rd_beat_i.beat};
+
+  hyd_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width(DataWidth),
+      .MaskWidth(1)
+  ) u_data (
+      .clk_i(clk_i),
+      .re_i(ram_read),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata),
+      .we_i(rd_beat_valid_i),
+      .waddr_i(ram_waddr),
+      .wmask_i(1'b1),
+      .wdata_i(rd_beat_i.data)
+  );
+
+  // Beat description
+  hyd_req_r_t issue_beat;
+
+  always_comb begin
+    issue_beat.id   = cur_id;
+    issue_beat.data = rd_beat_i.data;
+    issue_beat.resp = cur_err ? RespSlverr : RespOkay;
+    issue_beat.last = cur_last && (cur_left == CountWidth'(1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_pending_q <= 1'b0;
+      ram_beat_q <= '0;
+    end else begin
+      ram_pending_q <= ram_read;
+      if (ram_read) begin
+        ram_beat_q <= issue_beat;
+      end
+    end
+  end
+
+  // RAM reads and bypass beats never push in the same cycle
+  always_comb begin
+    if (ram_pending_q) begin
+      queue_data = ram_beat_q;
+      queue_data.data = ram_rdata;
+    end else begin
+      queue_data = issue_beat;
+    end
+  end
+
+  assign queue_push = ram_pending_q || (issue && !from_ram);
+
+  hyd_fifo #(
+      .Depth(QueueDepth),
+      .T(hyd_req_r_t)
+  ) u_r_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (queue_push),
+      .data_i (queue_data),
+      .full_o (queue_full),
+      .pop_i  (r_valid_o && r_ready_i),
+      .data_o (queue_out),
+      .empty_o(queue_empty),
+      .count_o(queue_count)
+  );
+
+  assign r_valid_o = !queue_empty;
+  assign r_o = queue_out;
+
+  // Release
+  logic [Entries-1:0] release_entry;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      logic [BeatsPerLine-1:0] arrived;
+      arrived = arrived_q[e];
+      if (rd_beat_valid_i && beat_entry == IdxWidth'(e)) begin
+        arrived[rd_beat_i.beat] = 1'b1;
+      end
+      release_entry[e] = valid_q[e] && (&arrived) &&
+          (streamed_q[e] || (finish && cur_entry == IdxWidth'(e)));
+    end
+  end
+
+  // Entry updates
+  logic [IdxWidth-1:0] alloc_idx;
+  logic pred_drains;
+
+  assign alloc_idx   = free_idx_q;
+  assign pred_drains = finish && (cur_entry == pred_idx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      id_q <= '0;
+      offset_q <= '0;
+      size_q <= '0;
+      wrap_q <= '0;
+      beats_q <= '0;
+      last_q <= '0;
+      arrived_q <= '0;
+      err_q <= '0;
+      head_ok_q <= '0;
+      tail_q <= '0;
+      has_next_q <= '0;
+      next_q <= '0;
+      started_q <= '0;
+      streamed_q <= '0;
+    end else begin
+      // Beat arrival
+      if (rd_beat_valid_i) begin
+        arrived_q[beat_entry][rd_beat_i.beat] <= 1'b1;
+        err_q[beat_entry][rd_beat_i.beat] <= rd_beat_i.err;
+      end
+
+      // Start
+      if (load_grant) begin
+        started_q <= started_q | grant_onehot;
+      end
+      if (direct_start) begin
+        started_q[beat_entry] <= 1'b1;
+      end
+
+      // Drained on R: wake the same-ID successor
+      if (finish) begin
+        streamed_q[cur_entry] <= 1'b1;
+        tail_q[cur_entry] <= 1'b0;
+        if (has_next_q[cur_entry]) begin
+          head_ok_q[next_q[cur_entry]] <= 1'b1;
+        end
+      end
+
+      // Freed once both beats are in, even the one the burst does not need
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (release_entry[e]) begin
+          valid_q[e] <= 1'b0;
+        end
+      end
+
+      // Allocation links behind the same-ID tail
+      if (alloc_i) begin
+        valid_q[alloc_idx] <= 1'b1;
+        id_q[alloc_idx] <= alloc_id_i;
+        offset_q[alloc_idx] <= alloc_offset_i;
+        size_q[alloc_idx] <= alloc_size_i;
+        wrap_q[alloc_idx] <= alloc_wrap_i;
+        beats_q[alloc_idx] <= alloc_beats_i;
+        last_q[alloc_idx] <= alloc_last_i;
+        arrived_q[alloc_idx] <= '0;
+        err_q[alloc_idx] <= '0;
+        started_q[alloc_idx] <= 1'b0;
+        streamed_q[alloc_idx] <= 1'b0;
+        tail_q[alloc_idx] <= 1'b1;
+        has_next_q[alloc_idx] <= 1'b0;
+        head_ok_q[alloc_idx] <= !pred_found || pred_drains;
+        if (pred_found && !pred_drains) begin
+          tail_q[pred_idx] <= 1'b0;
+          has_next_q[pred_idx] <= 1'b1;
+          next_q[pred_idx] <= alloc_idx;
+        end
+      end
+    end
+  end
+
+  assign idle_o = !(|valid_q) && queue_empty && !ram_pending_q;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // R handshake stability
+  assert property (r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))
+  else $error("hyd_port_rob: R changed before RREADY");
+
+  // No overflow, no stray beats
+  assert property (alloc_i |-> free_valid_q && !valid_q[alloc_idx])
+  else $error("hyd_port_rob: allocation into a busy entry");
+  assert property (rd_beat_valid_i |-> valid_q[beat_entry])
+  else $error("hyd_port_rob: beat for a free entry");
+  assert property (rd_beat_valid_i |-> !arrived_q[beat_entry][rd_beat_i.beat])
+  else $error("hyd_port_rob: beat arrived twice");
+  assert property (queue_push |-> !queue_full)
+  else $error("hyd_port_rob: R queue overflow");
+  assert property (ram_pending_q |-> !(issue && !from_ram))
+  else $error("hyd_port_rob: two pushes in one cycle");
+  assert property (rd_beat_valid_i |-> rd_beat_i.last == arrived_q[beat_entry][!rd_beat_i.beat])
+  else $error("hyd_port_rob: last flag does not close the line");
+  assert property ($onehot0(tail_match))
+  else $error("hyd_port_rob: two tails for one ARID");
+
+  // A started piece is streamed to its end before another starts
+  logic open_q;
+  logic [IdxWidth-1:0] open_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      open_entry_q <= '0;
+    end else if (issue) begin
+      open_q <= !finish;
+      open_entry_q <= cur_entry;
+    end
+  end
+
+  assert property (issue && open_q |-> cur_entry == open_entry_q)
+  else $error("hyd_port_rob: R interleaved inside a line piece");
+`endif
+
+endmodule
