@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/slice/slice.f
+dv/unit/slice/slice_tb_if.sv
+dv/unit/slice/slice_tb_pkg.sv
+dv/unit/slice/slice_tb.sv

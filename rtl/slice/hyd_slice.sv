@@ -1,0 +1,431 @@
+// One cache slice: two banks sharing MSHRs, a write-back buffer and a walker
+//
+// Each bank has its own request buffers, issue stage and tag pipeline with its
+// tag, state and data arrays; even sets live in bank 0 and odd sets in bank 1.
+// Misses from both banks allocate in the shared MSHR file, which fetches lines
+// from memory or copies them from the write-back buffer and hands complete lines
+// back to their bank as fill passes.
+module hyd_slice
+  import hyd_pkg::*;
+  import hyd_slice_pkg::*;
+#(
+    parameter hyd_cfg_t Cfg = HydArrayCfg,
+    parameter int unsigned SliceId = 0
+) (
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  hyd_reg_cfg_t                                               reg_cfg_i,
+    input  logic                                                       power_fail_i,
+    input  logic              [Cfg.NumReqPorts-1:0]                    req_valid_i,
+    input  hyd_line_req_t     [Cfg.NumReqPorts-1:0]                    req_i,
+    output logic              [Cfg.NumReqPorts-1:0][BanksPerSlice-1:0] credit_o,
+    output logic              [Cfg.NumReqPorts-1:0]                    rd_valid_o,
+    output hyd_rd_beat_t      [Cfg.NumReqPorts-1:0]                    rd_beat_o,
+    input  logic              [Cfg.NumReqPorts-1:0]                    rd_ready_i,
+    output logic              [Cfg.NumReqPorts-1:0]                    ack_valid_o,
+    output hyd_wr_ack_t       [Cfg.NumReqPorts-1:0]                    ack_o,
+    output logic                                                       fill_req_valid_o,
+    output hyd_fill_req_t                                              fill_req_o,
+    input  logic                                                       fill_req_ready_i,
+    input  logic                                                       fill_beat_valid_i,
+    input  hyd_fill_beat_t                                             fill_beat_i,
+    output logic                                                       wb_valid_o,
+    output hyd_wb_req_t                                                wb_o,
+    input  logic                                                       wb_ready_i,
+    input  logic                                                       wb_done_valid_i,
+    input  hyd_wb_done_t                                               wb_done_i,
+    output logic              [      NumEvents-1:0]                    event_o,
+    output hyd_slice_status_t                                          status_o
+);
+
+  localparam int unsigned NumPorts = Cfg.NumReqPorts;
+  localparam int unsigned NumWbb = Cfg.NumWbbEntries;
+  localparam int unsigned BankSets = Cfg.SetsPerSlice / 2;
+  localparam int unsigned NumErrSources = 2 * BanksPerSlice + 1;
+
+  // Walker
+  logic [BanksPerSlice-1:0] walk_valid;
+  hyd_op_e [BanksPerSlice-1:0] walk_op;
+  logic [BanksPerSlice-1:0][LineAddrWidth-1:0] walk_line;
+  logic [BanksPerSlice-1:0] walk_issue;
+  logic init_done;
+  logic [BanksPerSlice-1:0][BankSets-1:0] dirty_sets;
+
+  // Bank to MSHR file
+  logic [BanksPerSlice-1:0][LineAddrWidth-1:0] mshr_lookup_line;
+  logic [BanksPerSlice-1:0] mshr_lookup_valid;
+  logic [BanksPerSlice-1:0] mshr_lookup_match;
+  logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] mshr_lookup_idx;
+  logic [BanksPerSlice-1:0] alloc_intent;
+  logic [BanksPerSlice-1:0] free_ok;
+  logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] free_idx;
+  logic mshr_free_any;
+  hyd_mshr_upd_t [BanksPerSlice-1:0] mshr_upd;
+  logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] mshr_view_idx;
+  hyd_mshr_view_t [BanksPerSlice-1:0] mshr_view;
+  logic [BanksPerSlice-1:0] pass_valid;
+  logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] pass_idx;
+  logic [BanksPerSlice-1:0][LineAddrWidth-1:0] pass_line;
+  logic [BanksPerSlice-1:0] pass_issue;
+  logic [BanksPerSlice-1:0] pass_done;
+  logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] pass_done_idx;
+  logic [Cfg.NumMshrs-1:0] mshr_release;
+
+  // Bank to write-back buffer
+  logic [BanksPerSlice-1:0][LineAddrWidth-1:0] wbb_lookup_line;
+  logic [BanksPerSlice-1:0] wbb_lookup_valid;
+  logic [BanksPerSlice-1:0][NumWbb-1:0] wbb_lookup_match;
+  logic [BanksPerSlice-1:0][NumWbb-1:0] wbb_s1_match;
+  logic [BanksPerSlice-1:0][WbbIdxWidth-1:0] wbb_youngest_idx;
+  logic [BanksPerSlice-1:0] wbb_youngest_full;
+  logic [BanksPerSlice-1:0][WbSeqWidth-1:0] wbb_youngest_seq;
+  logic [BanksPerSlice-1:0] wbb_copy_set;
+  logic [BanksPerSlice-1:0] wbb_reserve_ok;
+  logic [BanksPerSlice-1:0] wbb_pass_end;
+  logic [BanksPerSlice-1:0] wbb_write;
+  hyd_wb_line_t [BanksPerSlice-1:0] wbb_line;
+  logic copy_valid;
+  logic [WbbIdxWidth-1:0] copy_idx;
+  logic [LineDataWidth-1:0] copy_data;
+  logic [WordsPerLine-1:0] copy_poison;
+  logic [WbSeqWidth-1:0] wb_done_count;
+
+  // Responses
+  logic [BanksPerSlice-1:0] bank_rd_push;
+  logic [BanksPerSlice-1:0][PortIdWidth-1:0] bank_rd_port;
+  hyd_rsp_line_t [BanksPerSlice-1:0] bank_rd_line;
+  logic [BanksPerSlice-1:0] bank_ack_push;
+  logic [BanksPerSlice-1:0][PortIdWidth-1:0] bank_ack_port;
+  hyd_wr_ack_t [BanksPerSlice-1:0] bank_ack;
+  logic [BanksPerSlice-1:0][NumPorts-1:0] bank_rd_pop;
+  logic [BanksPerSlice-1:0][NumPorts-1:0] bank_ack_pop;
+  logic mshr_rd_push;
+  logic [PortIdWidth-1:0] mshr_rd_port;
+  hyd_rsp_line_t mshr_rd_line;
+  logic [NumPorts-1:0] mshr_rd_pop;
+
+  // Statistics and errors
+  hyd_count_upd_t [BanksPerSlice-1:0] count_upd;
+  logic [BanksPerSlice-1:0] read_hit;
+  logic [BanksPerSlice-1:0] read_miss;
+  logic [BanksPerSlice-1:0][PartIdWidth-1:0] read_part;
+  hyd_err_event_t [NumErrSources-1:0] err_events;
+
+  // Error injection
+  logic [BanksPerSlice-1:0][1:0] inject_data;
+  logic [BanksPerSlice-1:0][1:0] inject_tag;
+  logic [BanksPerSlice-1:0] data_write;
+  logic [BanksPerSlice-1:0] tag_write;
+
+  logic [BanksPerSlice-1:0] issue_idle;
+  logic [BanksPerSlice-1:0] pipe_idle;
+  logic mshr_idle;
+  logic wbb_idle;
+  logic rsp_idle;
+
+  hyd_walker #(
+      .Cfg(Cfg),
+      .SliceId(SliceId)
+  ) u_walker (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .dirty_sets_i(dirty_sets),
+      .walk_valid_o(walk_valid),
+      .walk_op_o(walk_op),
+      .walk_line_o(walk_line),
+      .walk_issue_i(walk_issue),
+      .init_done_o(init_done)
+  );
+
+  for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank
+    hyd_op_t s0_op;
+    logic [LineMaskWidth-1:0] s0_mask;
+    logic [LineDataWidth-1:0] s0_data;
+    logic s1_req;
+    logic [SlotIdxWidth-1:0] s1_slot;
+    logic s1_accept;
+    logic s1_wait_any;
+    logic s1_wait_mshr;
+    logic [MshrIdxWidth-1:0] s1_wait_idx;
+    logic s1_rd_release;
+    logic s1_ack_release;
+    logic [NumPorts-1:0] bank_credit;
+
+    hyd_bank_issue #(
+        .Cfg(Cfg),
+        .BankId(bank)
+    ) u_issue (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .init_done_i(init_done),
+        .req_valid_i(req_valid_i),
+        .req_i(req_i),
+        .credit_o(bank_credit),
+        .fill_valid_i(pass_valid[bank]),
+        .fill_idx_i(pass_idx[bank]),
+        .fill_line_i(pass_line[bank]),
+        .fill_wbb_ok_i(wbb_reserve_ok[bank]),
+        .fill_issue_o(pass_issue[bank]),
+        .walk_valid_i(walk_valid[bank]),
+        .walk_op_i(walk_op[bank]),
+        .walk_line_i(walk_line[bank]),
+        .walk_issue_o(walk_issue[bank]),
+        .mshr_free_any_i(mshr_free_any),
+        .mshr_release_i(mshr_release),
+        .rd_pop_i(bank_rd_pop[bank]),
+        .ack_pop_i(bank_ack_pop[bank]),
+        .s0_o(s0_op),
+        .s0_mask_o(s0_mask),
+        .s0_data_o(s0_data),
+        .s1_req_i(s1_req),
+        .s1_slot_i(s1_slot),
+        .s1_accept_i(s1_accept),
+        .s1_wait_any_i(s1_wait_any),
+        .s1_wait_mshr_i(s1_wait_mshr),
+        .s1_wait_idx_i(s1_wait_idx),
+        .s1_rd_release_i(s1_rd_release),
+        .s1_ack_release_i(s1_ack_release),
+        .idle_o(issue_idle[bank])
+    );
+
+    for (genvar port = 0; port < NumPorts; port++) begin : gen_credit
+      assign credit_o[port][bank] = bank_credit[port];
+    end
+
+    hyd_tag_pipe #(
+        .Cfg(Cfg),
+        .SliceId(SliceId),
+        .BankId(bank)
+    ) u_pipe (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .reg_cfg_i(reg_cfg_i),
+        .s0_i(s0_op),
+        .s0_mask_i(s0_mask),
+        .s0_data_i(s0_data),
+        .s1_req_o(s1_req),
+        .s1_slot_o(s1_slot),
+        .s1_accept_o(s1_accept),
+        .s1_wait_any_o(s1_wait_any),
+        .s1_wait_mshr_o(s1_wait_mshr),
+        .s1_wait_idx_o(s1_wait_idx),
+        .s1_rd_release_o(s1_rd_release),
+        .s1_ack_release_o(s1_ack_release),
+        .mshr_lookup_line_o(mshr_lookup_line[bank]),
+        .mshr_lookup_valid_o(mshr_lookup_valid[bank]),
+        .mshr_lookup_match_i(mshr_lookup_match[bank]),
+        .mshr_lookup_idx_i(mshr_lookup_idx[bank]),
+        .alloc_intent_o(alloc_intent[bank]),
+        .free_ok_i(free_ok[bank]),
+        .free_idx_i(free_idx[bank]),
+        .mshr_upd_o(mshr_upd[bank]),
+        .mshr_view_idx_o(mshr_view_idx[bank]),
+        .mshr_view_i(mshr_view[bank]),
+        .pass_done_o(pass_done[bank]),
+        .pass_idx_o(pass_done_idx[bank]),
+        .wbb_lookup_line_o(wbb_lookup_line[bank]),
+        .wbb_lookup_valid_o(wbb_lookup_valid[bank]),
+        .wbb_lookup_match_i(wbb_lookup_match[bank]),
+        .wbb_s1_match_o(wbb_s1_match[bank]),
+        .wbb_youngest_idx_i(wbb_youngest_idx[bank]),
+        .wbb_youngest_full_i(wbb_youngest_full[bank]),
+        .wbb_youngest_seq_i(wbb_youngest_seq[bank]),
+        .wbb_copy_set_o(wbb_copy_set[bank]),
+        .wbb_pass_end_o(wbb_pass_end[bank]),
+        .wbb_write_o(wbb_write[bank]),
+        .wbb_line_o(wbb_line[bank]),
+        .rd_push_o(bank_rd_push[bank]),
+        .rd_port_o(bank_rd_port[bank]),
+        .rd_line_o(bank_rd_line[bank]),
+        .ack_push_o(bank_ack_push[bank]),
+        .ack_port_o(bank_ack_port[bank]),
+        .ack_o(bank_ack[bank]),
+        .count_o(count_upd[bank]),
+        .read_hit_o(read_hit[bank]),
+        .read_miss_o(read_miss[bank]),
+        .read_part_o(read_part[bank]),
+        .tag_err_o(err_events[2*bank]),
+        .data_err_o(err_events[2*bank+1]),
+        .inject_data_i(inject_data[bank]),
+        .data_write_o(data_write[bank]),
+        .inject_tag_i(inject_tag[bank]),
+        .tag_write_o(tag_write[bank]),
+        .dirty_sets_o(dirty_sets[bank]),
+        .idle_o(pipe_idle[bank])
+    );
+  end
+
+  hyd_mshr_file #(
+      .Cfg(Cfg),
+      .SliceId(SliceId)
+  ) u_mshr_file (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .reg_cfg_i(reg_cfg_i),
+      .lookup_line_i(mshr_lookup_line),
+      .lookup_valid_i(mshr_lookup_valid),
+      .lookup_match_o(mshr_lookup_match),
+      .lookup_idx_o(mshr_lookup_idx),
+      .alloc_intent_i(alloc_intent),
+      .free_ok_o(free_ok),
+      .free_idx_o(free_idx),
+      .free_any_o(mshr_free_any),
+      .upd_i(mshr_upd),
+      .view_idx_i(mshr_view_idx),
+      .view_o(mshr_view),
+      .pass_valid_o(pass_valid),
+      .pass_idx_o(pass_idx),
+      .pass_line_o(pass_line),
+      .pass_issue_i(pass_issue),
+      .pass_done_i(pass_done),
+      .pass_done_idx_i(pass_done_idx),
+      .flush_mark_i('0),
+      .release_o(mshr_release),
+      .fill_req_valid_o(fill_req_valid_o),
+      .fill_req_o(fill_req_o),
+      .fill_req_ready_i(fill_req_ready_i),
+      .fill_beat_valid_i(fill_beat_valid_i),
+      .fill_beat_i(fill_beat_i),
+      .copy_valid_o(copy_valid),
+      .copy_idx_o(copy_idx),
+      .copy_data_i(copy_data),
+      .copy_poison_i(copy_poison),
+      .wb_done_count_i(wb_done_count),
+      .rsp_valid_o(mshr_rd_push),
+      .rsp_port_o(mshr_rd_port),
+      .rsp_line_o(mshr_rd_line),
+      .rsp_pop_i(mshr_rd_pop),
+      .err_o(err_events[2*BanksPerSlice]),
+      .idle_o(mshr_idle)
+  );
+
+  hyd_wbb #(
+      .Cfg(Cfg)
+  ) u_wbb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .reg_cfg_i(reg_cfg_i),
+      .lookup_line_i(wbb_lookup_line),
+      .lookup_valid_i(wbb_lookup_valid),
+      .lookup_match_o(wbb_lookup_match),
+      .s1_match_i(wbb_s1_match),
+      .youngest_idx_o(wbb_youngest_idx),
+      .youngest_full_o(wbb_youngest_full),
+      .youngest_seq_o(wbb_youngest_seq),
+      .copy_set_i(wbb_copy_set),
+      .copy_done_i(copy_valid),
+      .copy_idx_i(copy_idx),
+      .copy_data_o(copy_data),
+      .copy_poison_o(copy_poison),
+      .reserve_i(pass_issue),
+      .bank0_wants_i(pass_valid[0]),
+      .reserve_ok_o(wbb_reserve_ok),
+      .pass_end_i(wbb_pass_end),
+      .write_i(wbb_write),
+      .line_i(wbb_line),
+      .wb_valid_o(wb_valid_o),
+      .wb_o(wb_o),
+      .wb_ready_i(wb_ready_i),
+      .wb_done_valid_i(wb_done_valid_i),
+      .done_count_o(wb_done_count),
+      .idle_o(wbb_idle)
+  );
+
+  hyd_slice_rsp #(
+      .Cfg(Cfg)
+  ) u_rsp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bank_rd_push_i(bank_rd_push),
+      .bank_rd_port_i(bank_rd_port),
+      .bank_rd_line_i(bank_rd_line),
+      .bank_ack_push_i(bank_ack_push),
+      .bank_ack_port_i(bank_ack_port),
+      .bank_ack_i(bank_ack),
+      .mshr_rd_push_i(mshr_rd_push),
+      .mshr_rd_port_i(mshr_rd_port),
+      .mshr_rd_line_i(mshr_rd_line),
+      .rd_valid_o(rd_valid_o),
+      .rd_beat_o(rd_beat_o),
+      .rd_ready_i(rd_ready_i),
+      .ack_valid_o(ack_valid_o),
+      .ack_o(ack_o),
+      .bank_rd_pop_o(bank_rd_pop),
+      .bank_ack_pop_o(bank_ack_pop),
+      .mshr_rd_pop_o(mshr_rd_pop),
+      .idle_o(rsp_idle)
+  );
+
+  // Error injection: armed by a register pulse, used by the next write
+  logic inject_data_armed_q;
+  logic inject_tag_armed_q;
+  logic inject_double_q;
+  logic [1:0] inject_code;
+  logic inject_arm;
+
+  assign inject_arm = reg_cfg_i.inject.arm && (reg_cfg_i.inject.slice == SliceIdWidth'(SliceId));
+  assign inject_code = inject_double_q ? 2'd2 : 2'd1;
+  assign inject_data[0] = inject_data_armed_q ? inject_code : 2'd0;
+  assign inject_data[1] = (inject_data_armed_q && !data_write[0]) ? inject_code : 2'd0;
+  assign inject_tag[0] = inject_tag_armed_q ? inject_code : 2'd0;
+  assign inject_tag[1] = (inject_tag_armed_q && !tag_write[0]) ? inject_code : 2'd0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_data_armed_q <= 1'b0;
+      inject_tag_armed_q <= 1'b0;
+      inject_double_q <= 1'b0;
+    end else begin
+      if (|data_write) begin
+        inject_data_armed_q <= 1'b0;
+      end
+      if (|tag_write) begin
+        inject_tag_armed_q <= 1'b0;
+      end
+      if (inject_arm) begin
+        inject_double_q <= reg_cfg_i.inject.double_bit;
+        if (reg_cfg_i.inject.tag_target) begin
+          inject_tag_armed_q <= 1'b1;
+        end else begin
+          inject_data_armed_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  hyd_slice_count #(
+      .NumErrSources(NumErrSources)
+  ) u_count (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .count_i(count_upd),
+      .read_hit_i(read_hit),
+      .read_miss_i(read_miss),
+      .read_part_i(read_part),
+      .err_i(err_events),
+      .init_done_i(init_done),
+      .idle_i((&issue_idle) && (&pipe_idle) && mshr_idle && wbb_idle && rsp_idle),
+      .status_o(status_o)
+  );
+
+  // Window events come with the stash path
+  assign event_o = '0;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (fill_req_valid_o && !fill_req_ready_i |=> fill_req_valid_o)
+  else $error("hyd_slice: fill request dropped before its handshake");
+  assert property (wb_valid_o && !wb_ready_i |=> wb_valid_o)
+  else $error("hyd_slice: write-back dropped before its handshake");
+  assert property (!init_done |-> req_valid_i == '0)
+  else $error("hyd_slice: request before initialization finished");
+  assert property (wb_done_valid_i |-> !$isunknown(wb_done_i))
+  else $error("hyd_slice: unknown write-back response");
+  assert property (!$isunknown(power_fail_i))
+  else $error("hyd_slice: unknown power-fail input");
+`endif
+
+endmodule

@@ -1,0 +1,188 @@
+// Line counters, statistics pulses and error log events of a slice
+module hyd_slice_count
+  import hyd_pkg::*;
+  import hyd_slice_pkg::*;
+#(
+    parameter int unsigned NumErrSources = 5
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  hyd_count_upd_t    [BanksPerSlice-1:0]                  count_i,
+    input  logic              [BanksPerSlice-1:0]                  read_hit_i,
+    input  logic              [BanksPerSlice-1:0]                  read_miss_i,
+    input  logic              [BanksPerSlice-1:0][PartIdWidth-1:0] read_part_i,
+    input  hyd_err_event_t    [NumErrSources-1:0]                  err_i,
+    input  logic                                                   init_done_i,
+    input  logic                                                   idle_i,
+    output hyd_slice_status_t                                      status_o
+);
+
+  localparam int unsigned BacklogWidth = 2;
+  localparam logic [BacklogWidth-1:0] BacklogMax = '1;
+  localparam int unsigned ErrSourceBits = $clog2(NumErrSources);
+
+  hyd_part_count_t [NumPartitions-1:0] count_q;
+  logic [LineCountWidth-1:0] total_valid_q;
+  logic [NumPartitions-1:0][BacklogWidth-1:0] hit_backlog_q;
+  logic [NumPartitions-1:0][BacklogWidth-1:0] miss_backlog_q;
+  logic [NumPartitions-1:0] hit_pulse;
+  logic [NumPartitions-1:0] miss_pulse;
+  hyd_err_event_t [NumErrSources-1:0] err_hold_q;
+  logic [NumErrSources-1:0] err_pop;
+  logic [ErrSourceBits-1:0] err_sel;
+  logic err_any;
+
+  // Per-partition line counts; each bank adds and removes at most one line a cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      total_valid_q <= '0;
+    end else begin
+      automatic logic [2:0] total_add = '0;
+      automatic logic [2:0] total_remove = '0;
+      for (int unsigned part = 0; part < NumPartitions; part++) begin
+        automatic logic [2:0] valid_add = '0;
+        automatic logic [2:0] valid_remove = '0;
+        automatic logic [2:0] dirty_add = '0;
+        automatic logic [2:0] dirty_remove = '0;
+        automatic logic [2:0] stash_add = '0;
+        automatic logic [2:0] stash_remove = '0;
+        for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+          if (count_i[bank].add && (count_i[bank].add_part == PartIdWidth'(part))) begin
+            valid_add = valid_add + 1'b1;
+            dirty_add = dirty_add + 3'(count_i[bank].add_dirty);
+            stash_add = stash_add + 3'(count_i[bank].add_stash);
+          end
+          if (count_i[bank].remove && (count_i[bank].remove_part == PartIdWidth'(part))) begin
+            valid_remove = valid_remove + 1'b1;
+            dirty_remove = dirty_remove + 3'(count_i[bank].remove_dirty);
+            stash_remove = stash_remove + 3'(count_i[bank].remove_stash);
+          end
+          if (count_i[bank].dirty_inc && (count_i[bank].dirty_part == PartIdWidth'(part))) begin
+            dirty_add = dirty_add + 1'b1;
+          end
+        end
+        count_q[part].valid_lines <= count_q[part].valid_lines + LineCountWidth'(valid_add) -
+            LineCountWidth'(valid_remove);
+        count_q[part].dirty_lines <= count_q[part].dirty_lines + LineCountWidth'(dirty_add) -
+            LineCountWidth'(dirty_remove);
+        count_q[part].stash_lines <= count_q[part].stash_lines + LineCountWidth'(stash_add) -
+            LineCountWidth'(stash_remove);
+      end
+      for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+        total_add = total_add + 3'(count_i[bank].add);
+        total_remove = total_remove + 3'(count_i[bank].remove);
+      end
+      total_valid_q <= total_valid_q + LineCountWidth'(total_add) - LineCountWidth'(total_remove);
+    end
+  end
+
+  // Hit and miss pulses; both banks may report one partition in the same cycle
+  always_comb begin
+    for (int unsigned part = 0; part < NumPartitions; part++) begin
+      hit_pulse[part]  = (hit_backlog_q[part] != '0);
+      miss_pulse[part] = (miss_backlog_q[part] != '0);
+      for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+        if (read_hit_i[bank] && (read_part_i[bank] == PartIdWidth'(part))) begin
+          hit_pulse[part] = 1'b1;
+        end
+        if (read_miss_i[bank] && (read_part_i[bank] == PartIdWidth'(part))) begin
+          miss_pulse[part] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_backlog_q  <= '0;
+      miss_backlog_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < NumPartitions; part++) begin
+        automatic logic [BacklogWidth+1:0] hits = (BacklogWidth + 2)'(hit_backlog_q[part]);
+        automatic logic [BacklogWidth+1:0] misses = (BacklogWidth + 2)'(miss_backlog_q[part]);
+        for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+          if (read_part_i[bank] == PartIdWidth'(part)) begin
+            hits   = hits + (BacklogWidth + 2)'(read_hit_i[bank]);
+            misses = misses + (BacklogWidth + 2)'(read_miss_i[bank]);
+          end
+        end
+        hits   = hits - (BacklogWidth + 2)'(hit_pulse[part]);
+        misses = misses - (BacklogWidth + 2)'(miss_pulse[part]);
+        hit_backlog_q[part] <= (hits > (BacklogWidth + 2)'(BacklogMax)) ? BacklogMax :
+            BacklogWidth'(hits);
+        miss_backlog_q[part] <= (misses > (BacklogWidth + 2)'(BacklogMax)) ? BacklogMax :
+            BacklogWidth'(misses);
+      end
+    end
+  end
+
+  // Error events wait in one register per source and leave one per cycle
+  always_comb begin
+    err_sel = '0;
+    err_any = 1'b0;
+    for (int source = NumErrSources - 1; source >= 0; source--) begin
+      if (err_hold_q[source].valid) begin
+        err_sel = ErrSourceBits'(source);
+        err_any = 1'b1;
+      end
+    end
+    err_pop = '0;
+    if (err_any) begin
+      err_pop[err_sel] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_hold_q <= '0;
+    end else begin
+      for (int unsigned source = 0; source < NumErrSources; source++) begin
+        if (err_i[source].valid && (!err_hold_q[source].valid || err_pop[source])) begin
+          err_hold_q[source] <= err_i[source];
+        end else if (err_pop[source]) begin
+          err_hold_q[source].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    status_o = '0;
+    status_o.count = count_q;
+    status_o.read_hit = hit_pulse;
+    status_o.read_miss = miss_pulse;
+    status_o.err = err_any ? err_hold_q[err_sel] : '0;
+    status_o.init_done = init_done_i;
+    status_o.idle = idle_i;
+    status_o.empty = (total_valid_q == '0);
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  for (genvar part = 0; part < NumPartitions; part++) begin : gen_part_assert
+    assert property (count_q[part].dirty_lines <= count_q[part].valid_lines)
+    else $error("hyd_slice_count: partition %0d has more dirty than valid lines", part);
+    assert property (count_q[part].stash_lines <= count_q[part].valid_lines)
+    else $error("hyd_slice_count: partition %0d has more stash than valid lines", part);
+    assert property (!$isunknown(count_q[part]))
+    else $error("hyd_slice_count: unknown count");
+  end
+  for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank_assert
+    assert property (count_i[bank].remove |-> count_q[count_i[bank].remove_part].valid_lines != '0)
+    else $error("hyd_slice_count: valid line count underflow");
+    assert property (count_i[bank].remove && count_i[bank].remove_dirty |->
+                     count_q[count_i[bank].remove_part].dirty_lines != '0)
+    else $error("hyd_slice_count: dirty line count underflow");
+    assert property (count_i[bank].remove && count_i[bank].remove_stash |->
+                     count_q[count_i[bank].remove_part].stash_lines != '0)
+    else $error("hyd_slice_count: stash line count underflow");
+    assert property (count_i[bank].remove |-> total_valid_q != '0)
+    else $error("hyd_slice_count: total line count underflow");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,134 @@
+// Types passed between the units of a slice
+package hyd_slice_pkg;
+
+  import hyd_pkg::*;
+
+  // Sizes fixed for every build
+  localparam int unsigned NumReadSlots = 5;
+  localparam int unsigned ReadSlotWidth = 3;
+  localparam int unsigned MaxMerged = 4;
+  localparam int unsigned MergeCountWidth = 3;
+  localparam int unsigned SlotIdxWidth = 4;
+  localparam int unsigned WbSeqWidth = 8;
+  localparam int unsigned RrpvWidth = 2;
+  localparam int unsigned RrpvInsert = 2;
+  localparam int unsigned RspDepth = 4;
+  localparam int unsigned MshrRspDepth = 2;
+  localparam int unsigned AckDepth = 4;
+  localparam int unsigned SetIdxWidth = 10;
+  localparam int unsigned AgeLimit = 16;
+
+  typedef enum logic [2:0] {
+    OpNone  = 3'd0,
+    OpRead  = 3'd1,
+    OpWrite = 3'd2,
+    OpFill  = 3'd3,
+    OpInit  = 3'd4
+  } hyd_op_e;
+
+  // Operation leaving issue for S0
+  typedef struct packed {
+    logic valid;
+    hyd_op_e op;
+    logic [SlotIdxWidth-1:0] slot;
+    logic [MshrIdxWidth-1:0] mshr;
+    logic [LineAddrWidth-1:0] line;
+    logic partial;
+    logic full;
+    logic [PortIdWidth-1:0] port;
+    logic [RobIdxWidth-1:0] tag;
+    logic crit_beat;
+    logic [PartIdWidth-1:0] part;
+    logic stash;
+    logic window_hit;
+    logic [EventIdWidth-1:0] event_id;
+    logic event_en;
+  } hyd_op_t;
+
+  // Line state of one way
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    logic stash;
+    logic [PartIdWidth-1:0] owner;
+    logic [RrpvWidth-1:0] rrpv;
+    logic parity;
+  } hyd_way_state_t;
+
+  // MSHR allocation or merge from a bank at S1
+  typedef struct packed {
+    logic alloc;
+    logic merge;
+    logic [MshrIdxWidth-1:0] idx;
+    logic write;
+    logic [LineAddrWidth-1:0] line;
+    logic [PortIdWidth-1:0] port;
+    logic [RobIdxWidth-1:0] tag;
+    logic crit_beat;
+    logic [PartIdWidth-1:0] part;
+    logic stash;
+    logic window_hit;
+    logic [EventIdWidth-1:0] event_id;
+    logic event_en;
+    logic fill_needed;
+    logic wbb_copy;
+    logic [WbbIdxWidth-1:0] wbb_idx;
+    logic wbb_wait;
+    logic [WbSeqWidth-1:0] wbb_seq;
+    logic [LineMaskWidth-1:0] mask;
+    logic [LineDataWidth-1:0] data;
+  } hyd_mshr_upd_t;
+
+  // MSHR contents seen by a bank at S1
+  typedef struct packed {
+    logic has_reads;
+    logic [MergeCountWidth-1:0] merged;
+    logic written_any;
+    logic fill_err;
+    logic flush_mark;
+    logic [LineAddrWidth-1:0] line;
+    logic [PartIdWidth-1:0] part;
+    logic stash;
+    logic window_hit;
+    logic [EventIdWidth-1:0] event_id;
+    logic event_en;
+    logic [WordsPerLine-1:0] poison;
+    logic [LineMaskWidth-1:0] mask;
+    logic [LineDataWidth-1:0] data;
+  } hyd_mshr_view_t;
+
+  // Line for the write-back buffer
+  typedef struct packed {
+    logic [LineAddrWidth-1:0] line;
+    logic [LineMaskWidth-1:0] mask;
+    logic [WordsPerLine-1:0]  poison;
+    logic [LineDataWidth-1:0] data;
+  } hyd_wb_line_t;
+
+  // Read response waiting for the return path
+  typedef struct packed {
+    logic [RobIdxWidth-1:0] tag;
+    logic crit_beat;
+    logic err;
+    logic [LineDataWidth-1:0] data;
+  } hyd_rsp_line_t;
+
+  // Line count changes from one bank
+  typedef struct packed {
+    logic add;
+    logic [PartIdWidth-1:0] add_part;
+    logic add_dirty;
+    logic add_stash;
+    logic remove;
+    logic [PartIdWidth-1:0] remove_part;
+    logic remove_dirty;
+    logic remove_stash;
+    logic dirty_inc;
+    logic [PartIdWidth-1:0] dirty_part;
+  } hyd_count_upd_t;
+
+  function automatic logic way_state_parity(hyd_way_state_t state);
+    return ^{state.valid, state.dirty, state.stash, state.owner, state.rrpv};
+  endfunction
+
+endpackage
