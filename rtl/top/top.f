@@ -1,0 +1,1 @@
+rtl/top/hyd_llc.sv
