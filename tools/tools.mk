@@ -1,0 +1,16 @@
+# Command lines of the simulator, synthesis, the router and the equivalence checker.
+# The Makefile reaches these tools only through the names below.
+
+# Simulator: compiles and runs in one call, exits 1 on $error or a failed assertion
+SIM := poppy sim
+SIM_TOP := --top
+SIM_SEED := --seed
+SIM_DEFINE := +define+
+SIM_LINT := --lint-only
+
+# Design rules and synthesis
+ELAB_CHECK := tools/elab.sh
+SYNTH := tools/synth.sh
+
+# Versions for tools/README.rst
+TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
