@@ -1,0 +1,77 @@
+// Test names as given by +TEST=
+
+function automatic hyd_test_base create_test(string name, hyd_env env);
+  hyd_test_smoke smoke;
+  hyd_test_idle_hit_latency idle_hit;
+  hyd_test_random_traffic random_traffic;
+  hyd_test_load_80 load;
+  hyd_test_reset_mid_traffic reset_mid;
+  hyd_test_dr01_read_then_write dr01;
+  hyd_test_dr02_write_to_evicting_line dr02;
+  hyd_test_dr03_full_write_into_fetching_mshr dr03;
+  hyd_test_dr16_youngest_copy dr16;
+  hyd_test_dr04_wrap_offsets dr04;
+  hyd_test_sr6_burst_interleave sr6;
+  hyd_test_reset_first_access first_access;
+  hyd_test_sr3_fill_error_partial_entry sr3;
+  hyd_test_dr09_poison dr09;
+  case (name)
+    "smoke": begin
+      smoke = new(env);
+      return smoke;
+    end
+    "idle_hit_latency": begin
+      idle_hit = new(env);
+      return idle_hit;
+    end
+    "random_traffic": begin
+      random_traffic = new(env);
+      return random_traffic;
+    end
+    "load_80": begin
+      load = new(env);
+      return load;
+    end
+    "reset_mid_traffic": begin
+      reset_mid = new(env);
+      return reset_mid;
+    end
+    "dr01_read_then_write": begin
+      dr01 = new(env);
+      return dr01;
+    end
+    "dr02_write_to_evicting_line": begin
+      dr02 = new(env);
+      return dr02;
+    end
+    "dr03_full_write_into_fetching_mshr": begin
+      dr03 = new(env);
+      return dr03;
+    end
+    "dr16_youngest_copy": begin
+      dr16 = new(env);
+      return dr16;
+    end
+    "dr04_wrap_offsets": begin
+      dr04 = new(env);
+      return dr04;
+    end
+    "sr6_burst_interleave": begin
+      sr6 = new(env);
+      return sr6;
+    end
+    "reset_first_access": begin
+      first_access = new(env);
+      return first_access;
+    end
+    "sr3_fill_error_partial_entry": begin
+      sr3 = new(env);
+      return sr3;
+    end
+    "dr09_poison": begin
+      dr09 = new(env);
+      return dr09;
+    end
+    default: return null;
+  endcase
+endfunction
