@@ -407,15 +407,20 @@ outstanding. The memory may return R beats of different ARIDs in any order
 and interleaved. Write-backs of one slice share an AWID, so the memory
 completes them in order. A port keeps at most 64 writes outstanding (AW
 accepted and B not yet received). A fill read of a line is issued only after
-the B of every write of that line that the port has already issued. RREADY
-and BREADY are high in every cycle after reset.
+the B of every write of that line that the port has already issued, and a
+fill that waits for such a B lets later fills of other lines go first. RREADY
+and BREADY are low in reset and high after it, except that a port drops one
+of them for a few cycles when a run of error responses has filled its queue
+of error events, so that no error is lost.
 
 The W beats of consecutive write-backs follow each other without idle cycles
 when the memory does not stall them.
 
-In the edge build both slices share memory port 0. AR requests alternate
-between the slices by round robin, and so do whole write bursts (AW with both
-W beats). The slice field of ARID and AWID tells the two apart.
+In the edge build both slices share memory port 0. The slices take turns
+for the write tracker check of their fill reads, and whole write bursts (AW
+with both W beats) alternate between the slices by round robin. A fill held
+for a B is issued as soon as that B returns. The slice field of ARID and AWID
+tells the two apart.
 
 APB port and registers
 ----------------------

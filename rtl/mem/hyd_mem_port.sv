@@ -1,11 +1,11 @@
 // Memory port: AXI4 master for the fills and write-backs of one or two slices
 //
-// Fill requests pass a compare against the write tracker in their own stage,
-// and a fill whose line is still being written waits in the AR register until
-// the B of that write. Write-backs are taken a whole line at a time into a
-// two-line buffer, so W runs without a bubble between lines, and their line
-// addresses stay in the tracker until B. With two slices, round robin picks
-// the slice for each fill and each whole write, and the IDs carry the slice.
+// Write-backs are taken a whole line at a time into a two-line buffer, so W
+// runs without a bubble between lines, and their line addresses stay in the
+// write tracker until B. Fills are compared with the tracker, and a fill whose
+// line is still being written is held aside until that B while later fills go
+// ahead. With two slices, round robin picks the slice for each whole write, and
+// the IDs carry the slice.
 module hyd_mem_port #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter type axi_req_t = hyd_pkg::hyd_mem_axi_req_t,
@@ -40,7 +40,8 @@ module hyd_mem_port #(
   localparam int unsigned ReadIdWidth = $clog2(NumReadIds);
   localparam int unsigned TrackerEntries = Cfg.TrackerEntries;
   localparam int unsigned TrackerIdxWidth = $clog2(TrackerEntries);
-  localparam int unsigned ArQueueDepth = 2;
+  localparam int unsigned HeldSlots = 4;
+  localparam int unsigned ErrQueueDepth = 4;
   localparam int unsigned AwQueueDepth = 4;
   localparam int unsigned WQueueDepth = 2;
   localparam int unsigned StrbPerBeat = DataWidth / 8;
@@ -50,12 +51,6 @@ module hyd_mem_port #(
 
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [TrackerIdxWidth-1:0] tracker_idx_t;
-
-  typedef struct packed {
-    logic [LineAddrWidth-1:0] line;
-    logic [MshrIdxWidth-1:0]  mshr;
-    client_t                  client;
-  } fill_entry_t;
 
   typedef struct packed {
     logic [LineAddrWidth-1:0] line;
@@ -92,7 +87,10 @@ module hyd_mem_port #(
   logic [TrackerEntries-1:0] free_vec;
   logic [TrackerEntries-1:0] alloc_vec;
   logic [TrackerEntries-1:0] tracker_valid_next;
-  tracker_idx_t alloc_idx_next;
+  logic [TrackerEntries-1:0] kept_valid;
+  logic [TrackerEntries-1:0] kept_and_alloc;
+  tracker_idx_t lowest_if_idle;
+  tracker_idx_t lowest_if_taken;
 
   // ---------------------------------------------------------------------------
   // Write-back intake
@@ -113,6 +111,8 @@ module hyd_mem_port #(
   logic w_handshake;
   logic aw_handshake;
   logic w_beat_q;
+  logic r_ready;
+  logic b_ready;
 
   assign wb_can_accept = !w_queue_full && !aw_queue_full && !tracker_full_q;
 
@@ -209,8 +209,8 @@ module hyd_mem_port #(
     axi_req_o.w.user = w_head.poison[w_beat_q*WordsPerBeat+:WordsPerBeat];
     axi_req_o.w.last = w_beat_q;
     axi_req_o.w_valid = !w_queue_empty;
-    axi_req_o.b_ready = 1'b1;
-    axi_req_o.r_ready = 1'b1;
+    axi_req_o.b_ready = b_ready;
+    axi_req_o.r_ready = r_ready;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,6 +224,7 @@ module hyd_mem_port #(
   // ---------------------------------------------------------------------------
   // B channel: one AWID per slice, so each slice's B come back in AW order
   // ---------------------------------------------------------------------------
+  logic b_handshake;
   logic b_valid_q;
   hyd_mem_b_t b_q;
   client_t b_client;
@@ -233,16 +234,18 @@ module hyd_mem_port #(
   tracker_idx_t free_idx;
   logic b_error;
 
+  assign b_handshake = axi_rsp_i.b_valid && b_ready;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= axi_rsp_i.b_valid;
+      b_valid_q <= b_handshake;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (axi_rsp_i.b_valid) begin
+    if (b_handshake) begin
       b_q <= axi_rsp_i.b;
     end
   end
@@ -271,8 +274,15 @@ module hyd_mem_port #(
     assign wb_done_o[client] = '{err: b_q.resp[1], decerr: (b_q.resp == RespDecerr)};
   end
 
-  assign free_idx = order_head[b_client];
-  assign b_error  = b_valid_q && b_q.resp[1];
+  always_comb begin
+    free_idx = order_head[0];
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      if (b_client == client_t'(client)) begin
+        free_idx = order_head[client];
+      end
+    end
+  end
+  assign b_error = b_valid_q && b_q.resp[1];
 
   always_comb begin
     free_vec  = '0;
@@ -286,15 +296,23 @@ module hyd_mem_port #(
   end
 
   // ---------------------------------------------------------------------------
-  // Write tracker: lowest free entry for the next write is found a cycle ahead
+  // Write tracker
   // ---------------------------------------------------------------------------
+  // The next free entry is searched for both outcomes of this cycle's
+  // write-back, so the slow intake handshake only picks one of the two.
   assign tracker_valid_next = (tracker_valid_q & ~free_vec) | alloc_vec;
+  assign kept_valid = tracker_valid_q & ~free_vec;
+  assign kept_and_alloc = kept_valid | (TrackerEntries'(1) << alloc_idx_q);
 
   always_comb begin
-    alloc_idx_next = '0;
+    lowest_if_idle  = '0;
+    lowest_if_taken = '0;
     for (int i = TrackerEntries - 1; i >= 0; i--) begin
-      if (!tracker_valid_next[i]) begin
-        alloc_idx_next = tracker_idx_t'(i);
+      if (!kept_valid[i]) begin
+        lowest_if_idle = tracker_idx_t'(i);
+      end
+      if (!kept_and_alloc[i]) begin
+        lowest_if_taken = tracker_idx_t'(i);
       end
     end
   end
@@ -306,8 +324,8 @@ module hyd_mem_port #(
       tracker_full_q <= 1'b0;
     end else begin
       tracker_valid_q <= tracker_valid_next;
-      alloc_idx_q <= alloc_idx_next;
-      tracker_full_q <= &tracker_valid_next;
+      alloc_idx_q <= wb_accept ? lowest_if_taken : lowest_if_idle;
+      tracker_full_q <= wb_accept ? &kept_and_alloc : &kept_valid;
     end
   end
 
@@ -318,131 +336,56 @@ module hyd_mem_port #(
   end
 
   // ---------------------------------------------------------------------------
-  // Fill intake
+  // Fills
   // ---------------------------------------------------------------------------
-  logic [NumClients-1:0] fill_grant;
-  client_t fill_grant_idx;
-  logic ar_queue_full;
-  logic ar_queue_empty;
-  logic fill_accept;
-  fill_entry_t fill_push_entry;
-  fill_entry_t fill_head;
-  hyd_fill_req_t fill_selected;
-
-  if (NumClients > 1) begin : gen_fill_arb
-    logic [$clog2(NumClients)-1:0] grant_idx;
-
-    hyd_rr_arb #(
-        .N(NumClients),
-        .AgeLimit(16)
-    ) u_fill_arb (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .req_i(fill_req_valid_i),
-        .urgent_i('0),
-        .advance_i(!ar_queue_full),
-        .grant_o(fill_grant),
-        .grant_idx_o(grant_idx),
-        .grant_valid_o()
-    );
-
-    assign fill_grant_idx = client_t'(grant_idx);
-  end else begin : gen_fill_single
-    assign fill_grant = fill_req_valid_i;
-    assign fill_grant_idx = '0;
-  end
-
-  assign fill_req_ready_o = fill_grant & {NumClients{!ar_queue_full}};
-  assign fill_accept = |(fill_req_valid_i & fill_req_ready_o);
-
-  always_comb begin
-    fill_selected = fill_req_i[0];
-    for (int unsigned client = 0; client < NumClients; client++) begin
-      if (fill_grant[client]) begin
-        fill_selected = fill_req_i[client];
-      end
-    end
-  end
-
-  assign fill_push_entry = '{
-          line: fill_selected.line,
-          mshr: fill_selected.mshr,
-          client: fill_grant_idx
-      };
-
-  // ---------------------------------------------------------------------------
-  // Tracker compare stage, then the AR register
-  // ---------------------------------------------------------------------------
-  logic ar_valid_q;
-  fill_entry_t ar_entry_q;
-  logic [TrackerEntries-1:0] ar_wait_q;
-  logic [TrackerEntries-1:0] head_match;
+  logic [NumClients-1:0][LineAddrWidth-1:0] wb_lines;
+  logic ar_valid;
+  logic [LineAddrWidth-1:0] ar_line;
+  logic [MshrIdxWidth-1:0] ar_mshr;
+  client_t ar_client;
   logic ar_handshake;
-  logic ar_load;
+  logic fill_idle;
 
-  hyd_fifo #(
-      .Depth(ArQueueDepth),
-      .T(fill_entry_t)
-  ) u_ar_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (fill_accept),
-      .data_i (fill_push_entry),
-      .full_o (ar_queue_full),
-      .pop_i  (ar_load),
-      .data_o (fill_head),
-      .empty_o(ar_queue_empty),
-      .count_o()
+  hyd_mem_fill_issue #(
+      .Cfg(Cfg),
+      .NumClients(NumClients),
+      .HeldSlots(HeldSlots)
+  ) u_fill (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .fill_req_valid_i(fill_req_valid_i),
+      .fill_req_i(fill_req_i),
+      .fill_req_ready_o(fill_req_ready_o),
+      .tracker_valid_i(tracker_valid_q),
+      .tracker_line_i(tracker_line_q),
+      .tracker_free_i(free_vec),
+      .wb_valid_i(wb_valid_i),
+      .wb_line_i(wb_lines),
+      .ar_valid_o(ar_valid),
+      .ar_line_o(ar_line),
+      .ar_mshr_o(ar_mshr),
+      .ar_client_o(ar_client),
+      .ar_ready_i(axi_rsp_i.ar_ready),
+      .idle_o(fill_idle)
   );
 
-  // A write-back taken in this same cycle is not in the tracker yet, so its
-  // entry is added to the compare here. Entries whose B is being retired in
-  // this cycle are left out, or the fill would wait for a B already seen.
   always_comb begin
-    for (int unsigned i = 0; i < TrackerEntries; i++) begin
-      head_match[i] = tracker_valid_q[i] && (tracker_line_q[i] == fill_head.line);
-    end
-    if (wb_accept && (wb_selected.line == fill_head.line)) begin
-      head_match[alloc_idx_q] = 1'b1;
-    end
-    head_match = head_match & ~free_vec;
-  end
-
-  assign ar_handshake = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
-  assign ar_load = !ar_queue_empty && (!ar_valid_q || ar_handshake);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_wait_q  <= '0;
-    end else begin
-      if (ar_load) begin
-        ar_valid_q <= 1'b1;
-        ar_wait_q  <= head_match;
-      end else begin
-        if (ar_handshake) begin
-          ar_valid_q <= 1'b0;
-        end
-        ar_wait_q <= ar_wait_q & ~free_vec;
-      end
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      wb_lines[client] = wb_i[client].line;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ar_load) begin
-      ar_entry_q <= fill_head;
-    end
-  end
+  assign ar_handshake = ar_valid && axi_rsp_i.ar_ready;
 
   always_comb begin
     axi_req_o.ar = '0;
-    axi_req_o.ar.id = {id_slice(ar_entry_q.client), ar_entry_q.mshr};
-    axi_req_o.ar.addr = {ar_entry_q.line, LineOffsetWidth'(0)};
+    axi_req_o.ar.id = {id_slice(ar_client), ar_mshr};
+    axi_req_o.ar.addr = {ar_line, LineOffsetWidth'(0)};
     axi_req_o.ar.len = BurstLen;
     axi_req_o.ar.size = BurstSize;
     axi_req_o.ar.burst = BurstIncr;
     axi_req_o.ar.cache = MemCache;
-    axi_req_o.ar_valid = ar_valid_q && !(|ar_wait_q);
+    axi_req_o.ar_valid = ar_valid;
   end
 
   // ---------------------------------------------------------------------------
@@ -454,24 +397,27 @@ module hyd_mem_port #(
   logic [ReadIdWidth-1:0] ar_read_id;
   logic [ReadIdWidth-1:0] r_read_id;
 
+  logic r_handshake;
   logic r_valid_q;
   hyd_mem_r_t r_q;
   client_t r_client;
   logic r_error;
   logic r_burst_error;
 
-  assign ar_read_id = read_index(ar_entry_q.client, ar_entry_q.mshr);
+  assign ar_read_id  = read_index(ar_client, ar_mshr);
+
+  assign r_handshake = axi_rsp_i.r_valid && r_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= axi_rsp_i.r_valid;
+      r_valid_q <= r_handshake;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (axi_rsp_i.r_valid) begin
+    if (r_handshake) begin
       r_q <= axi_rsp_i.r;
     end
   end
@@ -502,7 +448,7 @@ module hyd_mem_port #(
 
   always_ff @(posedge clk_i) begin
     if (ar_handshake) begin
-      read_line_q[ar_read_id] <= ar_entry_q.line;
+      read_line_q[ar_read_id] <= ar_line;
     end
   end
 
@@ -519,12 +465,11 @@ module hyd_mem_port #(
   end
 
   // ---------------------------------------------------------------------------
-  // Error events: an R error wins the cycle and a B error may wait one slot
+  // Error events
   // ---------------------------------------------------------------------------
   hyd_err_event_t r_event;
   hyd_err_event_t b_event;
-  hyd_err_event_t err_q;
-  hyd_err_event_t held_b_q;
+  logic err_idle;
 
   always_comb begin
     r_event = '0;
@@ -540,30 +485,21 @@ module hyd_mem_port #(
     b_event.line = tracker_line_q[free_idx];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-      held_b_q <= '0;
-    end else begin
-      if (r_event.valid) begin
-        err_q <= r_event;
-        if (b_event.valid && !held_b_q.valid) begin
-          held_b_q <= b_event;
-        end
-      end else if (held_b_q.valid) begin
-        err_q <= held_b_q;
-        held_b_q <= b_event;
-      end else begin
-        err_q <= b_event;
-      end
-    end
-  end
+  hyd_mem_err_queue #(
+      .Depth(ErrQueueDepth)
+  ) u_err_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .r_event_i(r_event),
+      .r_ready_o(r_ready),
+      .b_event_i(b_event),
+      .b_ready_o(b_ready),
+      .err_o(err_o),
+      .idle_o(err_idle)
+  );
 
-  assign err_o = err_q;
-
-  assign idle_o = ar_queue_empty && !ar_valid_q && !(|read_pending_q) && !r_valid_q &&
-      aw_queue_empty && w_queue_empty && !(|tracker_valid_q) && !b_valid_q &&
-      !err_q.valid && !held_b_q.valid;
+  assign idle_o = fill_idle && !(|read_pending_q) && !r_valid_q && aw_queue_empty &&
+      w_queue_empty && !(|tracker_valid_q) && !b_valid_q && err_idle;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -589,11 +525,6 @@ module hyd_mem_port #(
 
   // Slice handshakes
   for (genvar client = 0; client < NumClients; client++) begin : gen_client_checks
-    assert property (fill_req_valid_i[client] && !fill_req_ready_o[client] |=>
-                     fill_req_valid_i[client] && $stable(
-        fill_req_i[client]
-    ))
-    else $error("hyd_mem_port: fill request %0d withdrawn", client);
     assert property (wb_valid_i[client] && !wb_ready_o[client] |=> wb_valid_i[client] && $stable(
         wb_i[client]
     ))

@@ -74,6 +74,19 @@ module hyd_regs_errors #(
   end
 
   // Counters
+  // The per-kind sums are registered before the 32-bit add, because the sum of
+  // up to eight sources and the saturating add do not fit one cycle together.
+  // The counts therefore trail the status bits by one cycle.
+  logic [NumErrKinds-1:0][IncWidth-1:0] kind_inc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_inc_q <= '0;
+    end else begin
+      kind_inc_q <= kind_inc;
+    end
+  end
+
   for (genvar k = 0; k < NumErrKinds; k++) begin : g_count
     hyd_regs_counter #(
         .Width   (CounterWidth),
@@ -82,7 +95,7 @@ module hyd_regs_errors #(
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(count_clear_i[k]),
-        .inc_i  (kind_inc[k]),
+        .inc_i  (kind_inc_q[k]),
         .count_o(count_o[k])
     );
   end

@@ -150,7 +150,37 @@ module hyd_rsp_return #(
   endclocking
   default disable iff (!rst_ni);
 
+  // Round robin with two-beat grants keeps a slice's wait within 2 * (NumSlices - 1)
+  // cycles, well inside the age bound, and the hit latency budget relies on it
+  localparam int unsigned MaxWait = 2 * (NumSlices - 1);
+  localparam int unsigned WaitWidth = $clog2(MaxWait + 2);
+
+  logic [NumPorts-1:0][NumSlices-1:0][WaitWidth-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+          if (!request[port][slice] || grant[port][slice]) begin
+            wait_q[port][slice] <= '0;
+          end else if (wait_q[port][slice] <= WaitWidth'(MaxWait)) begin
+            wait_q[port][slice] <= wait_q[port][slice] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
+    for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_wait_checks
+      assert property (wait_q[port][slice] <= WaitWidth'(MaxWait))
+      else
+        $error(
+            "hyd_rsp_return: slice %0d waited past the round-robin bound on port %0d", slice, port
+        );
+    end
     assert property ($onehot0(grant[port]))
     else $error("hyd_rsp_return: port %0d grant not one-hot", port);
     assert property (locked_q[port] |-> accepted[port])

@@ -16,6 +16,8 @@ module mem_tb;
   localparam int unsigned RandomCycles = 12000;
   localparam int unsigned DrainLimit = 4000;
   localparam int unsigned BubbleLines = 48;
+  localparam int unsigned HeldCycles = 1500;
+  localparam int unsigned StormCycles = 1000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -69,6 +71,8 @@ module mem_tb;
   int w_beats;
   int max_tracker;
   int same_cycle_fills;
+  int compare_retries;
+  int deferred_compares;
   int passed;
   int failed;
 
@@ -89,10 +93,10 @@ module mem_tb;
     #1;
 
     // Aim a write-back at the fill that is being compared with the tracker
-    if (dut.ar_load && cycle % 3 == 0) begin
+    if (dut.u_fill.compare_valid && cycle % 3 == 0) begin
       int c;
-      c = int'(dut.fill_head.client);
-      drivers[c].compare_cycle_wb(dut.fill_head.line);
+      c = int'(dut.u_fill.compare_entry.client);
+      drivers[c].compare_cycle_wb(dut.u_fill.compare_entry.line);
       wb_valid[c] = drivers[c].wb_valid;
       wb[c] = drivers[c].wb;
     end
@@ -134,13 +138,23 @@ module mem_tb;
         drivers[c].fills_sent++;
       end
     end
-    if (dut.ar_load) board.on_compare(int'(dut.fill_head.client), int'(dut.fill_head.mshr), cycle);
+    // A compare counts once the fill leaves its intake register
+    if (dut.u_fill.compare_valid && (|dut.u_fill.intake_take)) begin
+      board.on_compare(int'(dut.u_fill.compare_entry.client), int'(dut.u_fill.compare_entry.mshr),
+                       cycle);
+    end
+    if (dut.u_fill.compare_valid && dut.u_fill.compare_deferred) begin
+      int c;
+      c = int'(dut.u_fill.compare_entry.client);
+      if (wb_valid[c] && wb_ready[c]) deferred_compares++;
+    end
     if (axi_req.w_valid && axi_rsp.w_ready) begin
       if (w_beats == 0) w_first = cycle;
       w_last = cycle;
       w_beats++;
     end
     slave.observe(cycle, axi_req, axi_rsp);
+    if (dut.u_fill.compare_valid && !(|dut.u_fill.intake_take)) compare_retries++;
     if ($countones(dut.tracker_valid_q) > max_tracker)
       max_tracker = $countones(dut.tracker_valid_q);
   endtask
@@ -193,6 +207,8 @@ module mem_tb;
     w_beats = 0;
     max_tracker = 0;
     same_cycle_fills = 0;
+    compare_retries = 0;
+    deferred_compares = 0;
     passed = 0;
     failed = 0;
     repeat (3) @(negedge clk);
@@ -216,6 +232,66 @@ module mem_tb;
     $display("MEASURE w_drain_idle %0d cycles", w_last - w_first + 1 - w_beats);
     if (board.errors == 0) passed++;
     else failed++;
+
+    // Held fills: slow B keeps refetched lines waiting, and fills of other
+    // lines must still reach AR within a few cycles
+    begin
+      int errors_before;
+      errors_before = board.errors;
+      slave.ar_ready_percent = 100;
+      slave.aw_ready_percent = 100;
+      slave.w_ready_percent = 100;
+      slave.read_latency_max = 20;
+      slave.write_latency_min = 300;
+      slave.write_latency_max = 400;
+      slave.read_error_percent = 0;
+      slave.write_error_percent = 0;
+      for (int c = 0; c < NumClients; c++) begin
+        drivers[c].fill_percent = 60;
+        drivers[c].wb_percent = 30;
+        drivers[c].fresh_percent = 50;
+        drivers[c].same_cycle_percent = 80;
+      end
+      board.check_fill_latency = 1;
+      set_traffic(1, 1);
+      repeat (HeldCycles) step();
+      board.check_fill_latency = 0;
+      drain("held fills");
+      for (int c = 0; c < NumClients; c++) begin
+        drivers[c].fresh_percent = 0;
+        drivers[c].same_cycle_percent = 50;
+      end
+      $display("MEASURE held_fills %0d overtaken %0d max_free_latency %0d", board.held_fills,
+               board.overtakes, board.max_free_latency);
+      if (board.held_fills == 0 || board.overtakes == 0) begin
+        board.fail("no fill passed a fill held for its line's B");
+      end
+      if (board.errors == errors_before) passed++;
+      else failed++;
+    end
+
+    // Error storm: every read and write fails, so R and B error events meet in
+    // most cycles and none may be lost
+    begin
+      int errors_before;
+      errors_before = board.errors;
+      slave.read_latency_max = 8;
+      slave.write_latency_min = 2;
+      slave.write_latency_max = 8;
+      slave.read_error_percent = 100;
+      slave.write_error_percent = 100;
+      for (int c = 0; c < NumClients; c++) begin
+        drivers[c].fill_percent = 90;
+        drivers[c].wb_percent   = 90;
+      end
+      set_traffic(1, 1);
+      repeat (StormCycles) step();
+      drain("error storm");
+      $display("MEASURE storm_events fill %0d write %0d, stalls R %0d B %0d", board.fill_errors,
+               board.write_errors, slave.r_stall_cycles, slave.b_stall_cycles);
+      if (board.errors == errors_before) passed++;
+      else failed++;
+    end
 
     // Random traffic with backpressure, errors and phases of slow B
     for (int phase = 0; phase < RandomCycles / 1000; phase++) begin
@@ -247,14 +323,15 @@ module mem_tb;
     $display("MEASURE write_errors %0d", board.write_errors);
     $display("MEASURE tracker_max %0d entries", max_tracker);
     $display("MEASURE same_cycle_fills %0d", same_cycle_fills);
-    $display("MEASURE compare_cycle_writes %0d", board.compare_cycle_writes);
+    $display("MEASURE compare_retries %0d cycles", compare_retries);
+    $display("MEASURE deferred_compares %0d", deferred_compares);
     $display("MEASURE unchecked_fills %0d", board.either_data_fills);
     if (board.fills_done < 500 || board.writes_done < 500) begin
       board.fail("too little traffic");
     end
     if (max_tracker != HydArrayCfg.TrackerEntries) board.fail("the tracker never filled");
     if (same_cycle_fills == 0) board.fail("no fill was taken with its line's write-back");
-    if (board.compare_cycle_writes == 0) board.fail("no write-back met its fill's tracker compare");
+    if (deferred_compares == 0) board.fail("no write-back was taken in its fill's compare cycle");
     if (board.errors != 0) begin
       failed++;
       $error("mem_tb: %0d errors", board.errors);

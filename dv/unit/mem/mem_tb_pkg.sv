@@ -73,6 +73,8 @@ package mem_tb_pkg;
       bit         issued;
       int         compare_cycle;
       bit         either_data;
+      bit         held;
+      int         order;
     } fill_t;
 
     typedef struct {
@@ -105,10 +107,19 @@ package mem_tb_pkg;
 
     int fills_done;
     int writes_done;
-    int compare_cycle_writes;
     int either_data_fills;
     int fill_errors;
     int write_errors;
+
+    // Fills that owe nothing to a write must reach AR within this bound while
+    // check_fill_latency is set (ARREADY always high)
+    bit check_fill_latency;
+    int fill_latency_bound = 16;
+    int slow_free_fills;
+    int max_free_latency;
+    int held_fills;
+    int overtakes;
+    int fill_order;
 
     function new(int unsigned first, int unsigned clients);
       first_slice = first;
@@ -154,6 +165,12 @@ package mem_tb_pkg;
           accept_cycle: cycle
       };
       reference.write(wb.line, wb.data, wb.mask, wb.poison);
+      foreach (fills[k]) begin
+        if (k / NumMshrs == client && fills[k].line == wb.line && !fills[k].issued) begin
+          if (!fills[k].held) held_fills++;
+          fills[k].held = 1;
+        end
+      end
       // A write taken after its line's fill passed the tracker compare may or
       // may not reach that fill, so the fill's data is not checked
       foreach (fills[k]) begin
@@ -181,6 +198,12 @@ package mem_tb_pkg;
       entry.issued = 0;
       entry.compare_cycle = -1;
       entry.either_data = 0;
+      entry.held = 0;
+      entry.order = fill_order++;
+      foreach (in_flight[i]) begin
+        if (in_flight[i].client == client && in_flight[i].line == request.line) entry.held = 1;
+      end
+      if (entry.held) held_fills++;
       fills[k] = entry;
     endfunction
 
@@ -194,10 +217,6 @@ package mem_tb_pkg;
         return;
       end
       fills[k].compare_cycle = cycle;
-      foreach (in_flight[i]) begin
-        if (in_flight[i].line == fills[k].line && in_flight[i].accept_cycle == cycle)
-          compare_cycle_writes++;
-      end
       reference.read(fills[k].line, fills[k].data, fills[k].poison);
     endfunction
 
@@ -231,6 +250,30 @@ package mem_tb_pkg;
         end
       end
       fills[k].issued = 1;
+
+      // A fill with no write of its line in flight must not wait behind one that has
+      if (!fills[k].held) begin
+        int latency;
+        latency = cycle - fills[k].accept_cycle;
+        if (check_fill_latency) begin
+          if (latency > max_free_latency) max_free_latency = latency;
+          if (latency > fill_latency_bound) begin
+            slow_free_fills++;
+            fail($sformatf(
+                 "cycle %0d: fill of line %h reached AR after %0d cycles",
+                 cycle,
+                 fills[k].line,
+                 latency
+                 ));
+          end
+        end
+        foreach (fills[j]) begin
+          if (fills[j].held && !fills[j].issued && fills[j].order < fills[k].order) begin
+            overtakes++;
+            break;
+          end
+        end
+      end
     endfunction
 
     function void on_aw(hyd_mem_ax_t aw);
@@ -410,8 +453,12 @@ package mem_tb_pkg;
     w_line_t w_current;
     int w_beat;
     write_t writes[$];
-    int r_pick;
-    int b_pick;
+    int r_pick = -1;
+    int b_pick = -1;
+    bit r_stalled;
+    bit b_stalled;
+    int r_stall_cycles;
+    int b_stall_cycles;
     int last_b_due[int];
 
     function new(scoreboard sb);
@@ -432,11 +479,14 @@ package mem_tb_pkg;
       rsp.aw_ready = chance(aw_ready_percent);
       rsp.w_ready = chance(w_ready_percent);
 
-      // Any read that is due may send its next beat, so IDs interleave
-      r_pick = -1;
-      foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
-      if (candidates.size() > 0) begin
-        r_pick = candidates[$urandom_range(0, candidates.size()-1)];
+      // Any read that is due may send its next beat, so IDs interleave. A beat
+      // that met RREADY low stays on the channel until it is taken.
+      if (!r_stalled) begin
+        r_pick = -1;
+        foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
+        if (candidates.size() > 0) r_pick = candidates[$urandom_range(0, candidates.size()-1)];
+      end
+      if (r_pick >= 0) begin
         rsp.r_valid = 1'b1;
         rsp.r.id = reads[r_pick].id;
         rsp.r.data = reads[r_pick].data[reads[r_pick].beat*DataWidth+:DataWidth];
@@ -446,16 +496,18 @@ package mem_tb_pkg;
       end
 
       // The oldest write of each ID that is due
-      b_pick = -1;
       candidates.delete();
-      foreach (writes[i]) begin
-        bit older_same_id;
-        older_same_id = 0;
-        for (int j = 0; j < i; j++) if (writes[j].id == writes[i].id) older_same_id = 1;
-        if (!older_same_id && writes[i].due <= cycle) candidates.push_back(i);
+      if (!b_stalled) begin
+        b_pick = -1;
+        foreach (writes[i]) begin
+          bit older_same_id;
+          older_same_id = 0;
+          for (int j = 0; j < i; j++) if (writes[j].id == writes[i].id) older_same_id = 1;
+          if (!older_same_id && writes[i].due <= cycle) candidates.push_back(i);
+        end
+        if (candidates.size() > 0) b_pick = candidates[$urandom_range(0, candidates.size()-1)];
       end
-      if (candidates.size() > 0) begin
-        b_pick = candidates[$urandom_range(0, candidates.size()-1)];
+      if (b_pick >= 0) begin
         rsp.b_valid = 1'b1;
         rsp.b.id = writes[b_pick].id;
         rsp.b.resp = writes[b_pick].resp;
@@ -514,9 +566,13 @@ package mem_tb_pkg;
         writes.push_back(entry);
       end
 
-      if (r_pick >= 0) begin
+      r_stalled = (r_pick >= 0) && !req.r_ready;
+      b_stalled = (b_pick >= 0) && !req.b_ready;
+      if (r_stalled) r_stall_cycles++;
+      if (b_stalled) b_stall_cycles++;
+
+      if (r_pick >= 0 && req.r_ready) begin
         int client;
-        if (!req.r_ready) board.fail("RREADY low");
         client = int'(reads[r_pick].id[MemIdWidth-1:MshrIdxWidth]) - int'(board.first_slice);
         board.on_r(client, int'(reads[r_pick].id[MshrIdxWidth-1:0]), reads[r_pick].beat == 1,
                    reads[r_pick].resp[reads[r_pick].beat],
@@ -525,9 +581,8 @@ package mem_tb_pkg;
         else reads[r_pick].beat = 1;
       end
 
-      if (b_pick >= 0) begin
+      if (b_pick >= 0 && req.b_ready) begin
         int client;
-        if (!req.b_ready) board.fail("BREADY low");
         client = int'(writes[b_pick].id[MemIdWidth-1:MshrIdxWidth]) - int'(board.first_slice);
         memory.write(writes[b_pick].line, writes[b_pick].data, writes[b_pick].strb,
                      writes[b_pick].user);
@@ -553,6 +608,7 @@ package mem_tb_pkg;
     int partial_percent = 20;
     int poison_percent = 5;
     int same_cycle_percent = 50;
+    int fresh_percent = 0;
     bit enable_fill = 1;
     bit enable_wb = 1;
 
@@ -596,7 +652,8 @@ package mem_tb_pkg;
     function void drive();
       if (enable_fill && !fill_valid && chance(fill_percent)) begin
         line_t line;
-        line = pool[$urandom_range(0, pool.size()-1)];
+        if (chance(fresh_percent)) line = line_t'(($urandom_range(0, 1 << 24) << 1) | client);
+        else line = pool[$urandom_range(0, pool.size()-1)];
         // A slice never fetches a line that is still waiting in its write-back buffer
         if (!(wb_valid && wb.line == line)) void'(start_fill(line));
       end
