@@ -5,7 +5,8 @@
 // its entry and tries again later, and only younger entries of the same port to
 // the same line wait behind it. Every cycle one operation is chosen among the
 // entries, the fill pass offered by the MSHRs and the walker, by round robin
-// with an age bound; a request can issue in the cycle it arrives.
+// with an age bound; a request can issue in the cycle it arrives. Operations
+// that may write a line into the write-back buffer reserve an entry at issue.
 module hyd_bank_issue
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -22,12 +23,21 @@ module hyd_bank_issue
     input  logic                                fill_valid_i,
     input  logic          [   MshrIdxWidth-1:0] fill_idx_i,
     input  logic          [  LineAddrWidth-1:0] fill_line_i,
-    input  logic                                fill_wbb_ok_i,
+    input  logic                                fill_hold_i,
     output logic                                fill_issue_o,
     input  logic                                walk_valid_i,
     input  hyd_op_e                             walk_op_i,
     input  logic          [  LineAddrWidth-1:0] walk_line_i,
     output logic                                walk_issue_o,
+    input  logic                                walk_slot_i,
+    input  logic                                walk_urgent_i,
+    input  logic                                wbb_ok_i,
+    input  logic                                wbb_walker_first_i,
+    output logic                                wbb_want_o,
+    output logic                                wbb_reserve_o,
+    input  logic          [  NumPartitions-1:0] at_cap_i,
+    input  logic                                write_through_i,
+    input  logic                                hold_writes_i,
     input  logic                                mshr_free_any_i,
     input  logic          [   Cfg.NumMshrs-1:0] mshr_release_i,
     input  logic          [Cfg.NumReqPorts-1:0] rd_pop_i,
@@ -40,6 +50,7 @@ module hyd_bank_issue
     input  logic                                s1_accept_i,
     input  logic                                s1_wait_any_i,
     input  logic                                s1_wait_mshr_i,
+    input  logic                                s1_retry_i,
     input  logic          [   MshrIdxWidth-1:0] s1_wait_idx_i,
     input  logic                                s1_rd_release_i,
     input  logic                                s1_ack_release_i,
@@ -69,6 +80,7 @@ module hyd_bank_issue
   localparam logic [StageWidth-1:0] LastWritePartial = 3'd4;
   localparam logic [StageWidth-1:0] LastFill = 3'd3;
   localparam logic [StageWidth-1:0] LastInit = 3'd0;
+  localparam logic [StageWidth-1:0] LastWalk = 3'd3;
 
   typedef struct packed {
     logic valid;
@@ -105,6 +117,7 @@ module hyd_bank_issue
   logic [NumEntries-1:0] full_q;
   logic [NumEntries-1:0] wait_any_q;
   logic [NumEntries-1:0] wait_mshr_q;
+  logic [NumEntries-1:0] wb_need_q;
   logic [NumEntries-1:0][MshrIdxWidth-1:0] wait_idx_q;
   logic [NumEntries-1:0][Depth-1:0] dep_q;
   logic [NumPorts-1:0][RdCreditWidth-1:0] rd_credit_q;
@@ -124,6 +137,10 @@ module hyd_bank_issue
   logic [NumEntries-1:0] view_partial;
   logic [NumEntries-1:0] view_full;
   logic [NumEntries-1:0] view_blocked;
+  logic [NumEntries-1:0] view_reserve;
+  logic walker_wants;
+  logic wbb_ok_other;
+  logic [NumCand-1:0] candidate;
   logic [NumCand-1:0] eligible;
   logic [NumCand-1:0] grant;
   logic [CandBits-1:0] grant_idx;
@@ -188,11 +205,14 @@ module hyd_bank_issue
         view_write[i] = entry_q[i].write;
         view_partial[i] = partial_q[i];
         view_full[i] = full_q[i];
+        view_reserve[i] = entry_q[i].write &&
+            (write_through_i || wb_need_q[i] || at_cap_i[entry_q[i].part]);
       end else begin
         view_line[i] = req_i[port].line;
         view_write[i] = req_i[port].write;
         view_partial[i] = mask_partial(req_i[port].mask);
         view_full[i] = &req_i[port].mask;
+        view_reserve[i] = req_i[port].write && (write_through_i || at_cap_i[req_i[port].part]);
       end
       dep_new[i] = '0;
       for (int unsigned k = 0; k < Depth; k++) begin
@@ -212,23 +232,59 @@ module hyd_bank_issue
   assign data3_busy = hazard_q[1].valid && (hazard_q[1].op == OpWrite) && hazard_q[1].partial;
   assign state0_busy = hazard_q[2].valid && (hazard_q[2].op != OpInit);
 
-  // Candidates and their hold rules
+  // Write-back buffer entries: while the walker has first claim, the others
+  // leave freed entries to it
+  assign walker_wants = walk_valid_i && (walk_op_i == OpWalk);
+  assign wbb_ok_other = wbb_ok_i && !(wbb_walker_first_i && walker_wants);
+
+  // Candidates and their hold rules, before the write-back buffer check
   always_comb begin
-    eligible = '0;
+    candidate = '0;
     for (int unsigned i = 0; i < NumEntries; i++) begin
       automatic int unsigned port = i >> DepthBits;
       automatic logic waiting;
       automatic logic credit_ok;
       waiting = wait_mshr_q[i] || (wait_any_q[i] && !mshr_free_any_i);
       credit_ok = view_write[i] ? (ack_credit_q[port] != '0) : (rd_credit_q[port] != '0);
-      eligible[i] = init_done_i && present[i] && !inflight_q[i] && !view_blocked[i] &&
+      candidate[i] = init_done_i && present[i] && !inflight_q[i] && !view_blocked[i] &&
           !waiting && credit_ok && !tag_busy && !data2_busy &&
-          !set_busy(hazard_q, bank_set(view_line[i]));
+          !(view_write[i] && hold_writes_i) && !set_busy(hazard_q, bank_set(view_line[i]));
     end
-    eligible[FillCand] = init_done_i && fill_valid_i && fill_wbb_ok_i && !tag_busy &&
+    candidate[FillCand] = init_done_i && fill_valid_i && !fill_hold_i && !tag_busy &&
         !data2_busy && !data3_busy && !set_busy(hazard_q, bank_set(fill_line_i));
-    eligible[WalkCand] = walk_valid_i && (walk_op_i == OpInit) && !tag_busy && !state0_busy &&
-        !set_busy(hazard_q, bank_set(walk_line_i));
+    if (walk_op_i == OpInit) begin
+      candidate[WalkCand] = walk_valid_i && !tag_busy && !state0_busy &&
+          !set_busy(hazard_q, bank_set(walk_line_i));
+    end else begin
+      candidate[WalkCand] = walk_valid_i && !tag_busy && !data2_busy &&
+          !set_busy(hazard_q, bank_set(walk_line_i));
+    end
+  end
+
+  always_comb begin
+    eligible   = candidate;
+    wbb_want_o = candidate[FillCand] || (candidate[WalkCand] && (walk_op_i == OpWalk));
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      if (view_reserve[i]) begin
+        eligible[i] = candidate[i] && wbb_ok_other;
+        wbb_want_o  = wbb_want_o || candidate[i];
+      end
+    end
+    eligible[FillCand] = candidate[FillCand] && wbb_ok_other;
+    if (walk_op_i == OpWalk) begin
+      eligible[WalkCand] = candidate[WalkCand] && wbb_ok_i;
+    end
+
+    // The walker's guaranteed slot, and a power-fail flush directly below fill passes
+    if ((walk_slot_i || walk_urgent_i) && eligible[WalkCand]) begin
+      eligible[NumEntries-1:0] = '0;
+      if (walk_slot_i) begin
+        eligible[FillCand] = 1'b0;
+      end
+    end
+    if (walk_urgent_i && eligible[FillCand]) begin
+      eligible[NumEntries-1:0] = '0;
+    end
   end
 
   hyd_rr_arb #(
@@ -238,7 +294,7 @@ module hyd_bank_issue
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(eligible),
-      .urgent_i('0),
+      .urgent_i(NumCand'(walk_urgent_i) << FillCand),
       .advance_i(grant_valid),
       .grant_o(grant),
       .grant_idx_o(grant_idx),
@@ -270,7 +326,9 @@ module hyd_bank_issue
       s0_o.op = issue_req.write ? OpWrite : OpRead;
       s0_o.slot = issue_slot;
       s0_o.line = issue_req.line;
-      s0_o.partial = view_partial[issue_slot];
+      s0_o.reserved = view_reserve[issue_slot];
+      s0_o.partial = view_partial[issue_slot] ||
+          (view_reserve[issue_slot] && !view_full[issue_slot]);
       s0_o.full = view_full[issue_slot];
       s0_o.port = issue_req.port;
       s0_o.tag = issue_req.tag;
@@ -281,24 +339,28 @@ module hyd_bank_issue
       s0_o.event_id = issue_req.event_id;
       s0_o.event_en = issue_req.event_en;
       issue_hazard.last = !issue_req.write ? LastRead :
-          (view_partial[issue_slot] ? LastWritePartial : LastWriteFull);
+          (s0_o.partial ? LastWritePartial : LastWriteFull);
     end else if (fill_issue_o) begin
       s0_o.valid = 1'b1;
       s0_o.op = OpFill;
+      s0_o.reserved = 1'b1;
       s0_o.mshr = fill_idx_i;
       s0_o.line = fill_line_i;
       issue_hazard.last = LastFill;
     end else if (walk_issue_o) begin
       s0_o.valid = 1'b1;
       s0_o.op = walk_op_i;
+      s0_o.reserved = walk_op_i == OpWalk;
       s0_o.line = walk_line_i;
-      issue_hazard.last = LastInit;
+      issue_hazard.last = (walk_op_i == OpWalk) ? LastWalk : LastInit;
     end
     issue_hazard.valid = s0_o.valid;
     issue_hazard.op = s0_o.op;
     issue_hazard.partial = s0_o.partial;
     issue_hazard.set = bank_set(s0_o.line);
   end
+
+  assign wbb_reserve_o = s0_o.valid && s0_o.reserved;
 
   // Operations in S1..S4
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,6 +386,7 @@ module hyd_bank_issue
       wait_any_q <= '0;
       wait_mshr_q <= '0;
       wait_idx_q <= '0;
+      wb_need_q <= '0;
       dep_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NumEntries; i++) begin
@@ -338,6 +401,7 @@ module hyd_bank_issue
           dep_q[i] <= dep_new[i];
           wait_any_q[i] <= 1'b0;
           wait_mshr_q[i] <= 1'b0;
+          wb_need_q[i] <= 1'b0;
         end
         for (int unsigned k = 0; k < Depth; k++) begin
           if (freeing[port*Depth+k]) begin
@@ -360,6 +424,9 @@ module hyd_bank_issue
           wait_mshr_q[s1_slot_i] <= s1_wait_mshr_i &&
               !mshr_release_i[s1_wait_idx_i] && !release_q[s1_wait_idx_i];
           wait_idx_q[s1_slot_i] <= s1_wait_idx_i;
+          if (s1_retry_i) begin
+            wb_need_q[s1_slot_i] <= 1'b1;
+          end
         end
       end
     end
@@ -424,9 +491,13 @@ module hyd_bank_issue
 
   assert property (s1_req_i |-> valid_q[s1_slot_i] && inflight_q[s1_slot_i])
   else $error("hyd_bank_issue: S1 outcome for an entry not in flight");
+  assert property (wbb_reserve_o |-> wbb_ok_i)
+  else $error("hyd_bank_issue: write-back entry reserved without room");
+  assert property (walk_slot_i && eligible[WalkCand] |-> walk_issue_o)
+  else $error("hyd_bank_issue: walker missed its guaranteed slot");
   assert property (issue_entry |-> !inflight_q[issue_slot])
   else $error("hyd_bank_issue: entry issued twice");
-  assert property (s1_req_i && !s1_accept_i |-> s1_wait_any_i || s1_wait_mshr_i)
+  assert property (s1_req_i && !s1_accept_i |-> s1_wait_any_i || s1_wait_mshr_i || s1_retry_i)
   else $error("hyd_bank_issue: request rejected without a reason");
   assert property ((Depth & (Depth - 1)) == 0)
   else $error("hyd_bank_issue: ReqBufDepth must be a power of two");

@@ -3,8 +3,10 @@
 // An MSHR holds one missing line: its requests, a line buffer with the written
 // bytes and a poison bit per word, and the state of its fill, which comes from
 // memory by MSHR index or is copied from the write-back buffer. A complete MSHR
-// offers its bank a fill pass. After the pass it stops matching lookups,
-// answers its merged reads from the line buffer one per cycle, and frees.
+// offers its bank a fill pass, and after the pass it stops matching lookups,
+// answers its merged reads from the line buffer one per cycle, and frees. The
+// line data is in RAMs with one read port, so passes are offered to one bank
+// per cycle and a pass that issues takes the port ahead of the responses.
 module hyd_mshr_file
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -58,7 +60,7 @@ module hyd_mshr_file
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned SetBits = $clog2(Cfg.SetsPerSlice);
   localparam int unsigned CreditWidth = $clog2(MshrRspDepth + 1);
-  localparam int unsigned BeatBytes = DataWidth / 8;
+  localparam int unsigned AgeWidth = $clog2(AgeLimit + 1);
 
   // Control state
   logic [NumMshrs-1:0] valid_q;
@@ -88,10 +90,23 @@ module hyd_mshr_file
   logic [NumMshrs-1:0][NumReadSlots-1:0][RobIdxWidth-1:0] slot_tag_q;
   logic [NumMshrs-1:0][NumReadSlots-1:0] slot_crit_q;
 
-  // Line buffers
+  // Written bytes and poison; the line data is in the RAMs
   logic [NumMshrs-1:0][LineMaskWidth-1:0] written_q;
   logic [NumMshrs-1:0][WordsPerLine-1:0] poison_q;
-  logic [NumMshrs-1:0][LineDataWidth-1:0] data_q;
+
+  // Line buffer ports
+  logic [BanksPerSlice-1:0] buf_write;
+  logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] buf_write_idx;
+  logic [BanksPerSlice-1:0][LineMaskWidth-1:0] buf_write_mask;
+  logic [BanksPerSlice-1:0][LineDataWidth-1:0] buf_write_data;
+  logic buf_copy_ok;
+  logic buf_copy_land;
+  logic [MshrIdxWidth-1:0] buf_copy_land_idx;
+  logic buf_read;
+  logic [MshrIdxWidth-1:0] buf_read_idx;
+  logic buf_read_bank;
+  logic [MshrIdxWidth-1:0] buf_read_idx_q;
+  logic [LineDataWidth-1:0] buf_read_data;
 
   // Free MSHRs for the two banks
   logic [NumMshrs-1:0] free_vec;
@@ -133,18 +148,20 @@ module hyd_mshr_file
     end
   end
 
-  // Lookups
+  // Lookups: a line is in one MSHR at most, so the index is an OR of the hits
+  // rather than a priority chain, which keeps the CAM short on the S0 path
+  logic [BanksPerSlice-1:0][NumMshrs-1:0] lookup_hit;
+
   always_comb begin
     for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-      lookup_match_o[bank] = 1'b0;
-      lookup_idx_o[bank]   = '0;
+      lookup_idx_o[bank] = '0;
       for (int unsigned i = 0; i < NumMshrs; i++) begin
-        if (lookup_valid_i[bank] && valid_q[i] && matchable_q[i] &&
-            (line_q[i] == lookup_line_i[bank])) begin
-          lookup_match_o[bank] = 1'b1;
-          lookup_idx_o[bank]   = MshrIdxWidth'(i);
-        end
+        lookup_hit[bank][i] = lookup_valid_i[bank] && valid_q[i] && matchable_q[i] &&
+            (line_q[i] == lookup_line_i[bank]);
+        lookup_idx_o[bank] = lookup_idx_o[bank] |
+            (lookup_hit[bank][i] ? MshrIdxWidth'(i) : MshrIdxWidth'(0));
       end
+      lookup_match_o[bank] = |lookup_hit[bank];
     end
   end
 
@@ -165,7 +182,7 @@ module hyd_mshr_file
       view_o[bank].event_en = event_en_q[idx];
       view_o[bank].poison = poison_q[idx];
       view_o[bank].mask = written_q[idx];
-      view_o[bank].data = data_q[idx];
+      view_o[bank].data = buf_read_data;
     end
   end
 
@@ -174,8 +191,11 @@ module hyd_mshr_file
   logic [BanksPerSlice-1:0][NumMshrs-1:0] pass_grant;
   logic [BanksPerSlice-1:0][IdxBits-1:0] pass_grant_idx;
   logic [BanksPerSlice-1:0] pass_grant_valid;
+  logic [BanksPerSlice-1:0] pass_take;
   logic [BanksPerSlice-1:0] pass_valid_q;
   logic [BanksPerSlice-1:0][IdxBits-1:0] pass_idx_q;
+  logic pass_turn_q;
+  logic rsp_blocked;
   logic [NumMshrs-1:0] complete;
 
   always_comb begin
@@ -200,7 +220,7 @@ module hyd_mshr_file
         .rst_ni(rst_ni),
         .req_i(pass_cand[bank]),
         .urgent_i('0),
-        .advance_i(pass_grant_valid[bank]),
+        .advance_i(pass_take[bank]),
         .grant_o(pass_grant[bank]),
         .grant_idx_o(pass_grant_idx[bank]),
         .grant_valid_o(pass_grant_valid[bank])
@@ -211,13 +231,24 @@ module hyd_mshr_file
     assign pass_line_o[bank]  = line_q[pass_idx_q[bank]];
   end
 
+  // One bank is offered a pass per cycle, in turns when both have one. No pass
+  // is offered in the cycle after a response lost the read port to a pass.
+  assign pass_take[0] = !rsp_blocked && pass_grant_valid[0] &&
+      (!pass_grant_valid[1] || !pass_turn_q);
+  assign pass_take[1] = !rsp_blocked && pass_grant_valid[1] &&
+      (!pass_grant_valid[0] || pass_turn_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_valid_q <= '0;
       pass_idx_q   <= '0;
+      pass_turn_q  <= 1'b0;
     end else begin
-      pass_valid_q <= pass_grant_valid;
+      pass_valid_q <= pass_take;
       pass_idx_q   <= pass_grant_idx;
+      if (&pass_grant_valid && (pass_take != '0)) begin
+        pass_turn_q <= pass_take[0];
+      end
     end
   end
 
@@ -230,6 +261,8 @@ module hyd_mshr_file
   logic ar_valid_q;
   logic [IdxBits-1:0] ar_idx_q;
   logic [LineAddrWidth-1:0] ar_line_q;
+  logic [AgeWidth-1:0] copy_wait_q;
+  logic copy_starved;
 
   always_comb begin
     for (int unsigned i = 0; i < NumMshrs; i++) begin
@@ -252,7 +285,7 @@ module hyd_mshr_file
       .grant_valid_o(ar_grant_valid)
   );
 
-  assign ar_load = ar_grant_valid && (!ar_valid_q || fill_req_ready_i);
+  assign ar_load = ar_grant_valid && (!ar_valid_q || fill_req_ready_i) && !copy_starved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,7 +304,9 @@ module hyd_mshr_file
   assign fill_req_valid_o = ar_valid_q;
   assign fill_req_o = '{line: ar_line_q, mshr: MshrIdxWidth'(ar_idx_q)};
 
-  // Copy from the write-back buffer
+  // Copy from the write-back buffer: the entry is read now and its data lands
+  // in the fill RAM next cycle. A copy kept waiting by back-to-back fill beats
+  // stops new fill reads, so the beats end and the copy gets its slot.
   logic [NumMshrs-1:0] copy_cand;
   logic [ IdxBits-1:0] copy_sel;
 
@@ -287,8 +322,19 @@ module hyd_mshr_file
     end
   end
 
-  assign copy_valid_o = |copy_cand;
+  assign copy_valid_o = (|copy_cand) && buf_copy_ok;
   assign copy_idx_o   = wbb_idx_q[copy_sel];
+  assign copy_starved = copy_wait_q == AgeWidth'(AgeLimit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_wait_q <= '0;
+    end else if (!(|copy_cand) || copy_valid_o) begin
+      copy_wait_q <= '0;
+    end else if (!copy_starved) begin
+      copy_wait_q <= copy_wait_q + 1'b1;
+    end
+  end
 
   // Responses from the line buffers
   logic [NumPorts-1:0][CreditWidth-1:0] rsp_credit_q;
@@ -296,7 +342,9 @@ module hyd_mshr_file
   logic [NumMshrs-1:0][NumReadSlots-1:0] slot_ready;
   logic [NumMshrs-1:0] rsp_grant;
   logic [IdxBits-1:0] rsp_sel;
+  logic rsp_want;
   logic rsp_fire;
+  logic [BanksPerSlice-1:0] pass_read;
   logic [ReadSlotWidth-1:0] rsp_slot;
   logic rsp_valid_q;
   logic [IdxBits-1:0] rsp_idx_q;
@@ -325,8 +373,13 @@ module hyd_mshr_file
       .advance_i(rsp_fire),
       .grant_o(rsp_grant),
       .grant_idx_o(rsp_sel),
-      .grant_valid_o(rsp_fire)
+      .grant_valid_o(rsp_want)
   );
+
+  // A pass that issues owns the read port
+  assign pass_read = pass_issue_i & pass_valid_q;
+  assign rsp_fire = rsp_want && (pass_read == '0);
+  assign rsp_blocked = rsp_want && (pass_read != '0);
 
   always_comb begin
     rsp_slot = '0;
@@ -370,7 +423,7 @@ module hyd_mshr_file
           tag: rsp_tag_q,
           crit_beat: rsp_crit_q,
           err: rsp_err_q,
-          data: data_q[rsp_idx_q]
+          data: buf_read_data
       };
 
   // Per-MSHR events of this cycle
@@ -380,12 +433,12 @@ module hyd_mshr_file
   logic [NumMshrs-1:0] pass_issue_now;
   logic [NumMshrs-1:0] beat_now;
   logic [NumMshrs-1:0] copy_now;
+  logic [NumMshrs-1:0] copy_land;
   logic [NumMshrs-1:0] free_now;
   logic [NumMshrs-1:0] wait_over;
   hyd_mshr_upd_t [NumMshrs-1:0] upd_sel;
   logic [NumMshrs-1:0][LineMaskWidth-1:0] write_mask;
   logic [NumMshrs-1:0][LineMaskWidth-1:0] written_next;
-  logic [NumMshrs-1:0][LineMaskWidth-1:0] beat_mask;
   logic [NumMshrs-1:0][WordsPerLine-1:0] beat_poison;
   logic [NumMshrs-1:0][NumReadSlots-1:0] slot_free_first;
 
@@ -415,18 +468,16 @@ module hyd_mshr_file
       end
       beat_now[i] = fill_beat_valid_i && (IdxBits'(fill_beat_i.mshr) == IdxBits'(i));
       copy_now[i] = copy_valid_o && (copy_sel == IdxBits'(i));
+      copy_land[i] = buf_copy_land && (IdxBits'(buf_copy_land_idx) == IdxBits'(i));
 
       // Written bytes always win over fill or copied data
       write_mask[i] = ((alloc_now[i] || merge_now[i]) && upd_sel[i].write) ? upd_sel[i].mask : '0;
       written_next[i] = alloc_now[i] ? write_mask[i] : (written_q[i] | write_mask[i]);
-      beat_mask[i] = '0;
       beat_poison[i] = '0;
       if (beat_now[i]) begin
-        beat_mask[i][fill_beat_i.beat*BeatBytes+:BeatBytes] = '1;
         beat_poison[i][fill_beat_i.beat*WordsPerBeat+:WordsPerBeat] = fill_beat_i.poison;
       end
-      if (copy_now[i]) begin
-        beat_mask[i]   = '1;
+      if (copy_land[i]) begin
         beat_poison[i] = copy_poison_i;
       end
 
@@ -570,22 +621,54 @@ module hyd_mshr_file
     end
   end
 
-  // Line buffer bytes
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < NumMshrs; i++) begin
-      for (int unsigned byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
-        if (write_mask[i][byte_idx]) begin
-          data_q[i][byte_idx*8+:8] <= upd_sel[i].data[byte_idx*8+:8];
-        end else if (beat_mask[i][byte_idx] && !written_next[i][byte_idx]) begin
-          if (copy_now[i]) begin
-            data_q[i][byte_idx*8+:8] <= copy_data_i[byte_idx*8+:8];
-          end else begin
-            data_q[i][byte_idx*8+:8] <= fill_beat_i.data[(byte_idx%BeatBytes)*8+:8];
-          end
-        end
-      end
+  // Line buffer data
+  for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_buf_write
+    assign buf_write[bank] = (upd_i[bank].alloc || upd_i[bank].merge) && upd_i[bank].write;
+    assign buf_write_idx[bank] = upd_i[bank].idx;
+    assign buf_write_mask[bank] = upd_i[bank].mask;
+    assign buf_write_data[bank] = upd_i[bank].data;
+  end
+
+  // The line of a pass is read as it issues, for S1 in the next cycle
+  always_comb begin
+    buf_read = (pass_read != '0) || rsp_fire;
+    buf_read_idx = MshrIdxWidth'(rsp_sel);
+    buf_read_bank = line_q[rsp_sel][SliceBits];
+    if (pass_read[1]) begin
+      buf_read_idx  = MshrIdxWidth'(pass_idx_q[1]);
+      buf_read_bank = 1'b1;
+    end else if (pass_read[0]) begin
+      buf_read_idx  = MshrIdxWidth'(pass_idx_q[0]);
+      buf_read_bank = 1'b0;
     end
   end
+
+  hyd_mshr_line_buf #(
+      .Cfg(Cfg)
+  ) u_line_buf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_valid_i  (buf_write),
+      .write_idx_i    (buf_write_idx),
+      .write_mask_i   (buf_write_mask),
+      .write_data_i   (buf_write_data),
+      .fill_valid_i   (fill_beat_valid_i),
+      .fill_idx_i     (fill_beat_i.mshr),
+      .fill_beat_i    (fill_beat_i.beat),
+      .fill_data_i    (fill_beat_i.data),
+      .copy_ok_o      (buf_copy_ok),
+      .copy_start_i   (copy_valid_o),
+      .copy_idx_i     (MshrIdxWidth'(copy_sel)),
+      .copy_data_i    (copy_data_i),
+      .copy_land_o    (buf_copy_land),
+      .copy_land_idx_o(buf_copy_land_idx),
+      .read_i         (buf_read),
+      .read_idx_i     (buf_read_idx),
+      .read_bank_i    (buf_read_bank),
+      .read_idx_o     (buf_read_idx_q),
+      .read_written_i (written_q[IdxBits'(buf_read_idx_q)]),
+      .read_data_o    (buf_read_data)
+  );
 
   // Fill error log
   always_comb begin
@@ -625,16 +708,23 @@ module hyd_mshr_file
   end
 
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank_assert
-    logic [NumMshrs-1:0] line_hits;
-    always_comb begin
-      for (int unsigned i = 0; i < NumMshrs; i++) begin
-        line_hits[i] = valid_q[i] && matchable_q[i] && (line_q[i] == lookup_line_i[bank]);
-      end
-    end
-    assert property ($onehot0(line_hits))
+    assert property ($onehot0(lookup_hit[bank]))
     else $error("hyd_mshr_file: line in two MSHRs");
   end
 
+  for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_pass_assert
+    assert property (pass_issue_i[bank] |-> pass_valid_q[bank])
+    else $error("hyd_mshr_file: pass issued without an offer");
+    // The set hazard keeps a merge away from a pass of the same line
+    assert property (pass_issue_i[bank] |-> !(buf_write[bank] &&
+                     (IdxBits'(upd_i[bank].idx) == pass_idx_q[bank])))
+    else $error("hyd_mshr_file: merge into MSHR %0d as its pass reads the line", pass_idx_q[bank]);
+    assert property (pass_issue_i[bank] |=> buf_read_idx_q == view_idx_i[bank])
+    else $error("hyd_mshr_file: pass view does not match the line read");
+  end
+
+  assert property ($onehot0(pass_valid_q))
+  else $error("hyd_mshr_file: passes offered to both banks");
   assert property (upd_i[0].alloc && upd_i[1].alloc |-> upd_i[0].idx != upd_i[1].idx)
   else $error("hyd_mshr_file: both banks allocated one MSHR");
   assert property (fill_req_valid_o && !fill_req_ready_i |=> fill_req_valid_o && $stable(

@@ -40,16 +40,53 @@ module hyd_slice
 
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned NumWbb = Cfg.NumWbbEntries;
-  localparam int unsigned BankSets = Cfg.SetsPerSlice / 2;
+  localparam int unsigned NumMshrs = Cfg.NumMshrs;
+  localparam int unsigned BankSetBits = $clog2(Cfg.SetsPerSlice) - 1;
   localparam int unsigned NumErrSources = 2 * BanksPerSlice + 1;
 
-  // Walker
+  // Walker and maintenance
   logic [BanksPerSlice-1:0] walk_valid;
   hyd_op_e [BanksPerSlice-1:0] walk_op;
   logic [BanksPerSlice-1:0][LineAddrWidth-1:0] walk_line;
+  hyd_walk_scope_t [BanksPerSlice-1:0] walk_scope;
   logic [BanksPerSlice-1:0] walk_issue;
+  logic [BanksPerSlice-1:0] walk_active;
+  logic [BanksPerSlice-1:0] walk_done;
+  logic [BanksPerSlice-1:0] walk_feedback;
+  logic [BanksPerSlice-1:0] walk_more;
+  logic [BanksPerSlice-1:0] dirty_mark;
+  logic [BanksPerSlice-1:0] dirty_clear;
+  logic [BanksPerSlice-1:0][BankSetBits-1:0] dirty_set;
   logic init_done;
-  logic [BanksPerSlice-1:0][BankSets-1:0] dirty_sets;
+  logic walker_idle;
+  logic walk_start;
+  hyd_maint_cmd_t maint_cmd;
+  logic maint_mark;
+  logic maint_mark_reads;
+  logic maint_busy;
+  logic maint_done;
+  logic flush_done;
+  logic write_through;
+  logic hold_writes;
+  logic walk_slot;
+  logic walk_urgent;
+  logic wbb_walker_first;
+  logic [BanksPerSlice-1:0][3:0] stage_valid;
+  logic [NumPartitions-1:0] clean_parts;
+  logic [BanksPerSlice-1:0][1:0] write_busy;
+
+  // Partition counters
+  logic [BanksPerSlice-1:0] dirty_req;
+  logic [BanksPerSlice-1:0][PartIdWidth-1:0] dirty_part;
+  logic [BanksPerSlice-1:0] dirty_grant;
+  logic [BanksPerSlice-1:0] stash_req;
+  logic [BanksPerSlice-1:0][PartIdWidth-1:0] stash_part;
+  logic [BanksPerSlice-1:0] stash_grant;
+  logic [NumPartitions-1:0] at_cap;
+  logic [NumPartitions-1:0] above_high_wm;
+  logic dirty_nonzero_at_cap;
+  hyd_part_count_t [NumPartitions-1:0] part_count;
+  logic slice_empty;
 
   // Bank to MSHR file
   logic [BanksPerSlice-1:0][LineAddrWidth-1:0] mshr_lookup_line;
@@ -63,13 +100,17 @@ module hyd_slice
   hyd_mshr_upd_t [BanksPerSlice-1:0] mshr_upd;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] mshr_view_idx;
   hyd_mshr_view_t [BanksPerSlice-1:0] mshr_view;
+  hyd_pass_info_t [BanksPerSlice-1:0] pass_info;
   logic [BanksPerSlice-1:0] pass_valid;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] pass_idx;
   logic [BanksPerSlice-1:0][LineAddrWidth-1:0] pass_line;
   logic [BanksPerSlice-1:0] pass_issue;
   logic [BanksPerSlice-1:0] pass_done;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] pass_done_idx;
-  logic [Cfg.NumMshrs-1:0] mshr_release;
+  logic [NumMshrs-1:0] mshr_release;
+  logic [NumMshrs-1:0] flush_mark;
+  logic marked_any;
+  logic written_any;
 
   // Bank to write-back buffer
   logic [BanksPerSlice-1:0][LineAddrWidth-1:0] wbb_lookup_line;
@@ -80,6 +121,8 @@ module hyd_slice
   logic [BanksPerSlice-1:0] wbb_youngest_full;
   logic [BanksPerSlice-1:0][WbSeqWidth-1:0] wbb_youngest_seq;
   logic [BanksPerSlice-1:0] wbb_copy_set;
+  logic [BanksPerSlice-1:0] wbb_reserve;
+  logic [BanksPerSlice-1:0] wbb_want;
   logic [BanksPerSlice-1:0] wbb_reserve_ok;
   logic [BanksPerSlice-1:0] wbb_pass_end;
   logic [BanksPerSlice-1:0] wbb_write;
@@ -89,8 +132,9 @@ module hyd_slice
   logic [LineDataWidth-1:0] copy_data;
   logic [WordsPerLine-1:0] copy_poison;
   logic [WbSeqWidth-1:0] wb_done_count;
+  logic [WbSeqWidth-1:0] wb_queued;
 
-  // Responses
+  // Responses and events
   logic [BanksPerSlice-1:0] bank_rd_push;
   logic [BanksPerSlice-1:0][PortIdWidth-1:0] bank_rd_port;
   hyd_rsp_line_t [BanksPerSlice-1:0] bank_rd_line;
@@ -103,6 +147,11 @@ module hyd_slice
   logic [PortIdWidth-1:0] mshr_rd_port;
   hyd_rsp_line_t mshr_rd_line;
   logic [NumPorts-1:0] mshr_rd_pop;
+  logic [BanksPerSlice-1:0][NumEvents-1:0] bank_event;
+  logic [BanksPerSlice-1:0] event_after_b;
+  logic [BanksPerSlice-1:0][EventIdWidth-1:0] event_after_b_id;
+  logic [BanksPerSlice-1:0] event_room;
+  logic event_idle;
 
   // Statistics and errors
   hyd_count_upd_t [BanksPerSlice-1:0] count_upd;
@@ -118,7 +167,6 @@ module hyd_slice
   logic [BanksPerSlice-1:0] tag_write;
 
   logic [BanksPerSlice-1:0] issue_idle;
-  logic [BanksPerSlice-1:0] pipe_idle;
   logic mshr_idle;
   logic wbb_idle;
   logic rsp_idle;
@@ -129,12 +177,110 @@ module hyd_slice
   ) u_walker (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .dirty_sets_i(dirty_sets),
+      .walk_start_i(walk_start),
+      .walk_abort_i(maint_mark),
+      .cmd_i(maint_cmd),
+      .walk_done_o(walk_done),
+      .maint_busy_i(maint_busy),
+      .clean_parts_i(clean_parts),
+      .mark_i(dirty_mark),
+      .clear_i(dirty_clear),
+      .set_i(dirty_set),
+      .feedback_valid_i(walk_feedback),
+      .feedback_more_i(walk_more),
       .walk_valid_o(walk_valid),
       .walk_op_o(walk_op),
       .walk_line_o(walk_line),
+      .walk_scope_o(walk_scope),
       .walk_issue_i(walk_issue),
-      .init_done_o(init_done)
+      .walk_active_o(walk_active),
+      .init_done_o(init_done),
+      .idle_o(walker_idle)
+  );
+
+  // Writes still in the pipelines count as unretired MSHR bytes, so the B
+  // snapshot of FLUSH_ALL covers lines they write through after the hold.
+  hyd_maint_ctrl #(
+      .PipeStages(4)
+  ) u_maint (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .maint_i(reg_cfg_i.maint),
+      .power_fail_i(power_fail_i),
+      .init_done_i(init_done),
+      .stage_valid_i(stage_valid),
+      .walk_start_o(walk_start),
+      .cmd_o(maint_cmd),
+      .walk_done_i(walk_done),
+      .mark_o(maint_mark),
+      .mark_reads_o(maint_mark_reads),
+      .marked_any_i(marked_any),
+      .written_any_i(written_any || (write_busy != '0)),
+      .wb_queued_i(wb_queued),
+      .wb_acked_i(wb_done_count),
+      .wbb_take_walker_i(|(wbb_reserve & walk_issue)),
+      .wbb_take_other_i(|(wbb_reserve & ~walk_issue)),
+      .dirty_nonzero_at_cap_i(dirty_nonzero_at_cap),
+      .write_through_o(write_through),
+      .hold_writes_o(hold_writes),
+      .walk_slot_o(walk_slot),
+      .walk_urgent_o(walk_urgent),
+      .wbb_walker_first_o(wbb_walker_first),
+      .busy_o(maint_busy),
+      .maint_done_o(maint_done),
+      .flush_done_o(flush_done),
+      .power_failed_o()
+  );
+
+  hyd_part_counters #(
+      .Cfg(Cfg)
+  ) u_part_counters (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .part_cfg_i(reg_cfg_i.part),
+      .write_through_i(write_through),
+      .count_upd_i(count_upd),
+      .dirty_req_i(dirty_req),
+      .dirty_part_i(dirty_part),
+      .dirty_grant_o(dirty_grant),
+      .dirty_cancel_i('0),
+      .dirty_cancel_part_i('0),
+      .stash_req_i(stash_req),
+      .stash_part_i(stash_part),
+      .stash_grant_o(stash_grant),
+      .at_cap_o(at_cap),
+      .above_high_wm_o(above_high_wm),
+      .stash_full_o(),
+      .dirty_nonzero_at_cap_o(dirty_nonzero_at_cap),
+      .count_o(part_count),
+      .empty_o(slice_empty)
+  );
+
+  // Background cleaning: above the high watermark, or at the cap with dirty lines
+  always_comb begin
+    for (int unsigned part = 0; part < NumPartitions; part++) begin
+      clean_parts[part] = above_high_wm[part] ||
+          (at_cap[part] && (part_count[part].dirty_lines != '0));
+    end
+  end
+
+  hyd_flush_marks #(
+      .Cfg(Cfg)
+  ) u_marks (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bankmap_i(reg_cfg_i.bankmap),
+      .upd_i(mshr_upd),
+      .pass_done_i(pass_done),
+      .pass_idx_i(pass_done_idx),
+      .mark_i(maint_mark),
+      .mark_reads_i(maint_mark_reads),
+      .cmd_i(maint_cmd),
+      .flush_mark_o(flush_mark),
+      .marked_any_o(marked_any),
+      .written_any_o(written_any),
+      .view_idx_i(mshr_view_idx),
+      .pass_info_o(pass_info)
   );
 
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank
@@ -146,10 +292,15 @@ module hyd_slice
     logic s1_accept;
     logic s1_wait_any;
     logic s1_wait_mshr;
+    logic s1_retry;
     logic [MshrIdxWidth-1:0] s1_wait_idx;
     logic s1_rd_release;
     logic s1_ack_release;
     logic [NumPorts-1:0] bank_credit;
+    hyd_stage_t s2_stage;
+    logic [LineMaskWidth-1:0] s2_mask;
+    logic [LineDataWidth-1:0] s2_data;
+    logic [WordsPerLine-1:0] s2_poison;
 
     hyd_bank_issue #(
         .Cfg(Cfg),
@@ -164,12 +315,21 @@ module hyd_slice
         .fill_valid_i(pass_valid[bank]),
         .fill_idx_i(pass_idx[bank]),
         .fill_line_i(pass_line[bank]),
-        .fill_wbb_ok_i(wbb_reserve_ok[bank]),
+        .fill_hold_i(!event_room[bank]),
         .fill_issue_o(pass_issue[bank]),
         .walk_valid_i(walk_valid[bank]),
         .walk_op_i(walk_op[bank]),
         .walk_line_i(walk_line[bank]),
         .walk_issue_o(walk_issue[bank]),
+        .walk_slot_i(walk_slot),
+        .walk_urgent_i(walk_urgent),
+        .wbb_ok_i(wbb_reserve_ok[bank]),
+        .wbb_walker_first_i(wbb_walker_first),
+        .wbb_want_o(wbb_want[bank]),
+        .wbb_reserve_o(wbb_reserve[bank]),
+        .at_cap_i(at_cap),
+        .write_through_i(write_through),
+        .hold_writes_i(hold_writes),
         .mshr_free_any_i(mshr_free_any),
         .mshr_release_i(mshr_release),
         .rd_pop_i(bank_rd_pop[bank]),
@@ -182,6 +342,7 @@ module hyd_slice
         .s1_accept_i(s1_accept),
         .s1_wait_any_i(s1_wait_any),
         .s1_wait_mshr_i(s1_wait_mshr),
+        .s1_retry_i(s1_retry),
         .s1_wait_idx_i(s1_wait_idx),
         .s1_rd_release_i(s1_rd_release),
         .s1_ack_release_i(s1_ack_release),
@@ -203,11 +364,13 @@ module hyd_slice
         .s0_i(s0_op),
         .s0_mask_i(s0_mask),
         .s0_data_i(s0_data),
+        .walk_scope_i(walk_scope[bank]),
         .s1_req_o(s1_req),
         .s1_slot_o(s1_slot),
         .s1_accept_o(s1_accept),
         .s1_wait_any_o(s1_wait_any),
         .s1_wait_mshr_o(s1_wait_mshr),
+        .s1_retry_o(s1_retry),
         .s1_wait_idx_o(s1_wait_idx),
         .s1_rd_release_o(s1_rd_release),
         .s1_ack_release_o(s1_ack_release),
@@ -221,6 +384,7 @@ module hyd_slice
         .mshr_upd_o(mshr_upd[bank]),
         .mshr_view_idx_o(mshr_view_idx[bank]),
         .mshr_view_i(mshr_view[bank]),
+        .pass_info_i(pass_info[bank]),
         .pass_done_o(pass_done[bank]),
         .pass_idx_o(pass_done_idx[bank]),
         .wbb_lookup_line_o(wbb_lookup_line[bank]),
@@ -231,12 +395,12 @@ module hyd_slice
         .wbb_youngest_full_i(wbb_youngest_full[bank]),
         .wbb_youngest_seq_i(wbb_youngest_seq[bank]),
         .wbb_copy_set_o(wbb_copy_set[bank]),
-        .wbb_pass_end_o(wbb_pass_end[bank]),
-        .wbb_write_o(wbb_write[bank]),
-        .wbb_line_o(wbb_line[bank]),
-        .rd_push_o(bank_rd_push[bank]),
-        .rd_port_o(bank_rd_port[bank]),
-        .rd_line_o(bank_rd_line[bank]),
+        .dirty_req_o(dirty_req[bank]),
+        .dirty_part_o(dirty_part[bank]),
+        .dirty_grant_i(dirty_grant[bank]),
+        .stash_req_o(stash_req[bank]),
+        .stash_part_o(stash_part[bank]),
+        .stash_grant_i(stash_grant[bank]),
         .ack_push_o(bank_ack_push[bank]),
         .ack_port_o(bank_ack_port[bank]),
         .ack_o(bank_ack[bank]),
@@ -245,13 +409,46 @@ module hyd_slice
         .read_miss_o(read_miss[bank]),
         .read_part_o(read_part[bank]),
         .tag_err_o(err_events[2*bank]),
-        .data_err_o(err_events[2*bank+1]),
-        .inject_data_i(inject_data[bank]),
-        .data_write_o(data_write[bank]),
         .inject_tag_i(inject_tag[bank]),
         .tag_write_o(tag_write[bank]),
-        .dirty_sets_o(dirty_sets[bank]),
-        .idle_o(pipe_idle[bank])
+        .walk_done_valid_o(walk_feedback[bank]),
+        .walk_more_o(walk_more[bank]),
+        .dirty_mark_o(dirty_mark[bank]),
+        .dirty_clear_o(dirty_clear[bank]),
+        .dirty_set_o(dirty_set[bank]),
+        .s2_o(s2_stage),
+        .s2_mask_o(s2_mask),
+        .s2_data_o(s2_data),
+        .s2_poison_o(s2_poison),
+        .stage_valid_o(stage_valid[bank][1:0]),
+        .write_busy_o(write_busy[bank][0])
+    );
+
+    hyd_data_pipe #(
+        .Cfg(Cfg),
+        .SliceId(SliceId)
+    ) u_data (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .reg_cfg_i(reg_cfg_i),
+        .s2_i(s2_stage),
+        .s2_mask_i(s2_mask),
+        .s2_data_i(s2_data),
+        .s2_poison_i(s2_poison),
+        .inject_data_i(inject_data[bank]),
+        .data_write_o(data_write[bank]),
+        .wbb_pass_end_o(wbb_pass_end[bank]),
+        .wbb_write_o(wbb_write[bank]),
+        .wbb_line_o(wbb_line[bank]),
+        .rd_push_o(bank_rd_push[bank]),
+        .rd_port_o(bank_rd_port[bank]),
+        .rd_line_o(bank_rd_line[bank]),
+        .data_err_o(err_events[2*bank+1]),
+        .event_o(bank_event[bank]),
+        .event_after_b_o(event_after_b[bank]),
+        .event_after_b_id_o(event_after_b_id[bank]),
+        .stage_valid_o(stage_valid[bank][3:2]),
+        .write_busy_o(write_busy[bank][1])
     );
   end
 
@@ -279,7 +476,7 @@ module hyd_slice
       .pass_issue_i(pass_issue),
       .pass_done_i(pass_done),
       .pass_done_idx_i(pass_done_idx),
-      .flush_mark_i('0),
+      .flush_mark_i(flush_mark),
       .release_o(mshr_release),
       .fill_req_valid_o(fill_req_valid_o),
       .fill_req_o(fill_req_o),
@@ -317,8 +514,8 @@ module hyd_slice
       .copy_idx_i(copy_idx),
       .copy_data_o(copy_data),
       .copy_poison_o(copy_poison),
-      .reserve_i(pass_issue),
-      .bank0_wants_i(pass_valid[0]),
+      .reserve_i(wbb_reserve),
+      .bank0_wants_i(wbb_want[0]),
       .reserve_ok_o(wbb_reserve_ok),
       .pass_end_i(wbb_pass_end),
       .write_i(wbb_write),
@@ -393,23 +590,38 @@ module hyd_slice
     end
   end
 
+  hyd_slice_event u_event (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bank_event_i(bank_event),
+      .wbb_write_i(wbb_write),
+      .after_b_i(event_after_b),
+      .after_b_id_i(event_after_b_id),
+      .wb_done_count_i(wb_done_count),
+      .wb_queued_o(wb_queued),
+      .room_o(event_room),
+      .event_o(event_o),
+      .idle_o(event_idle)
+  );
+
   hyd_slice_count #(
       .NumErrSources(NumErrSources)
   ) u_count (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .count_i(count_upd),
+      .count_i(part_count),
+      .empty_i(slice_empty),
       .read_hit_i(read_hit),
       .read_miss_i(read_miss),
       .read_part_i(read_part),
       .err_i(err_events),
       .init_done_i(init_done),
-      .idle_i((&issue_idle) && (&pipe_idle) && mshr_idle && wbb_idle && rsp_idle),
+      .idle_i((&issue_idle) && (stage_valid == '0) && mshr_idle && wbb_idle && rsp_idle &&
+              walker_idle && !maint_busy && event_idle),
+      .maint_done_i(maint_done),
+      .flush_done_i(flush_done),
       .status_o(status_o)
   );
-
-  // Window events come with the stash path
-  assign event_o = '0;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

@@ -1,4 +1,4 @@
-// Line counters, statistics pulses and error log events of a slice
+// Status of a slice: statistics pulses, error log events and maintenance levels
 module hyd_slice_count
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -7,13 +7,16 @@ module hyd_slice_count
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
-    input  hyd_count_upd_t    [BanksPerSlice-1:0]                  count_i,
+    input  hyd_part_count_t   [NumPartitions-1:0]                  count_i,
+    input  logic                                                   empty_i,
     input  logic              [BanksPerSlice-1:0]                  read_hit_i,
     input  logic              [BanksPerSlice-1:0]                  read_miss_i,
     input  logic              [BanksPerSlice-1:0][PartIdWidth-1:0] read_part_i,
     input  hyd_err_event_t    [NumErrSources-1:0]                  err_i,
     input  logic                                                   init_done_i,
     input  logic                                                   idle_i,
+    input  logic                                                   maint_done_i,
+    input  logic                                                   flush_done_i,
     output hyd_slice_status_t                                      status_o
 );
 
@@ -21,8 +24,6 @@ module hyd_slice_count
   localparam logic [BacklogWidth-1:0] BacklogMax = '1;
   localparam int unsigned ErrSourceBits = $clog2(NumErrSources);
 
-  hyd_part_count_t [NumPartitions-1:0] count_q;
-  logic [LineCountWidth-1:0] total_valid_q;
   logic [NumPartitions-1:0][BacklogWidth-1:0] hit_backlog_q;
   logic [NumPartitions-1:0][BacklogWidth-1:0] miss_backlog_q;
   logic [NumPartitions-1:0] hit_pulse;
@@ -31,51 +32,6 @@ module hyd_slice_count
   logic [NumErrSources-1:0] err_pop;
   logic [ErrSourceBits-1:0] err_sel;
   logic err_any;
-
-  // Per-partition line counts; each bank adds and removes at most one line a cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-      total_valid_q <= '0;
-    end else begin
-      automatic logic [2:0] total_add = '0;
-      automatic logic [2:0] total_remove = '0;
-      for (int unsigned part = 0; part < NumPartitions; part++) begin
-        automatic logic [2:0] valid_add = '0;
-        automatic logic [2:0] valid_remove = '0;
-        automatic logic [2:0] dirty_add = '0;
-        automatic logic [2:0] dirty_remove = '0;
-        automatic logic [2:0] stash_add = '0;
-        automatic logic [2:0] stash_remove = '0;
-        for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-          if (count_i[bank].add && (count_i[bank].add_part == PartIdWidth'(part))) begin
-            valid_add = valid_add + 1'b1;
-            dirty_add = dirty_add + 3'(count_i[bank].add_dirty);
-            stash_add = stash_add + 3'(count_i[bank].add_stash);
-          end
-          if (count_i[bank].remove && (count_i[bank].remove_part == PartIdWidth'(part))) begin
-            valid_remove = valid_remove + 1'b1;
-            dirty_remove = dirty_remove + 3'(count_i[bank].remove_dirty);
-            stash_remove = stash_remove + 3'(count_i[bank].remove_stash);
-          end
-          if (count_i[bank].dirty_inc && (count_i[bank].dirty_part == PartIdWidth'(part))) begin
-            dirty_add = dirty_add + 1'b1;
-          end
-        end
-        count_q[part].valid_lines <= count_q[part].valid_lines + LineCountWidth'(valid_add) -
-            LineCountWidth'(valid_remove);
-        count_q[part].dirty_lines <= count_q[part].dirty_lines + LineCountWidth'(dirty_add) -
-            LineCountWidth'(dirty_remove);
-        count_q[part].stash_lines <= count_q[part].stash_lines + LineCountWidth'(stash_add) -
-            LineCountWidth'(stash_remove);
-      end
-      for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-        total_add = total_add + 3'(count_i[bank].add);
-        total_remove = total_remove + 3'(count_i[bank].remove);
-      end
-      total_valid_q <= total_valid_q + LineCountWidth'(total_add) - LineCountWidth'(total_remove);
-    end
-  end
 
   // Hit and miss pulses; both banks may report one partition in the same cycle
   always_comb begin
@@ -149,13 +105,15 @@ module hyd_slice_count
 
   always_comb begin
     status_o = '0;
-    status_o.count = count_q;
+    status_o.count = count_i;
     status_o.read_hit = hit_pulse;
     status_o.read_miss = miss_pulse;
     status_o.err = err_any ? err_hold_q[err_sel] : '0;
     status_o.init_done = init_done_i;
     status_o.idle = idle_i;
-    status_o.empty = (total_valid_q == '0);
+    status_o.empty = empty_i;
+    status_o.maint_done = maint_done_i;
+    status_o.flush_done = flush_done_i;
   end
 
 `ifndef SYNTHESIS
@@ -164,24 +122,10 @@ module hyd_slice_count
   default disable iff (!rst_ni);
 
   for (genvar part = 0; part < NumPartitions; part++) begin : gen_part_assert
-    assert property (count_q[part].dirty_lines <= count_q[part].valid_lines)
+    assert property (count_i[part].dirty_lines <= count_i[part].valid_lines)
     else $error("hyd_slice_count: partition %0d has more dirty than valid lines", part);
-    assert property (count_q[part].stash_lines <= count_q[part].valid_lines)
+    assert property (count_i[part].stash_lines <= count_i[part].valid_lines)
     else $error("hyd_slice_count: partition %0d has more stash than valid lines", part);
-    assert property (!$isunknown(count_q[part]))
-    else $error("hyd_slice_count: unknown count");
-  end
-  for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank_assert
-    assert property (count_i[bank].remove |-> count_q[count_i[bank].remove_part].valid_lines != '0)
-    else $error("hyd_slice_count: valid line count underflow");
-    assert property (count_i[bank].remove && count_i[bank].remove_dirty |->
-                     count_q[count_i[bank].remove_part].dirty_lines != '0)
-    else $error("hyd_slice_count: dirty line count underflow");
-    assert property (count_i[bank].remove && count_i[bank].remove_stash |->
-                     count_q[count_i[bank].remove_part].stash_lines != '0)
-    else $error("hyd_slice_count: stash line count underflow");
-    assert property (count_i[bank].remove |-> total_valid_q != '0)
-    else $error("hyd_slice_count: total line count underflow");
   end
 `endif
 

@@ -23,7 +23,8 @@ package hyd_slice_pkg;
     OpRead  = 3'd1,
     OpWrite = 3'd2,
     OpFill  = 3'd3,
-    OpInit  = 3'd4
+    OpInit  = 3'd4,
+    OpWalk  = 3'd5
   } hyd_op_e;
 
   // Operation leaving issue for S0
@@ -35,6 +36,7 @@ package hyd_slice_pkg;
     logic [LineAddrWidth-1:0] line;
     logic partial;
     logic full;
+    logic reserved;
     logic [PortIdWidth-1:0] port;
     logic [RobIdxWidth-1:0] tag;
     logic crit_beat;
@@ -126,6 +128,50 @@ package hyd_slice_pkg;
     logic dirty_inc;
     logic [PartIdWidth-1:0] dirty_part;
   } hyd_count_upd_t;
+
+  // Scope of a walker pass, fixed while the pass runs
+  typedef struct packed {
+    logic invalidate;
+    logic [NumPartitions-1:0] parts;
+    logic range_en;
+    logic [LineAddrWidth-1:0] range_base;
+    logic [LineAddrWidth-1:0] range_limit;
+  } hyd_walk_scope_t;
+
+  // Slice-side record of an MSHR that a fill pass needs beside its view
+  typedef struct packed {
+    logic mark;
+    logic mark_inv;
+    logic event_en;
+    logic [EventIdWidth-1:0] event_id;
+  } hyd_pass_info_t;
+
+  // What an operation does in S2..S4
+  typedef struct packed {
+    logic valid;
+    hyd_op_e op;
+    logic reserved;
+    logic respond;
+    logic rsp_err;
+    logic data_read;
+    logic data_write;
+    logic merge_write;
+    logic install;
+    logic victim_wb;
+    logic write_through;
+    logic wt_hit;
+    logic partial_wb;
+    logic event_pulse;
+    logic event_after_b;
+    logic [EventIdWidth-1:0] event_id;
+    logic [3:0] way;
+    logic [SetIdxWidth-2:0] set;
+    logic [LineAddrWidth-1:0] line;
+    logic [LineAddrWidth-1:0] victim_line;
+    logic [PortIdWidth-1:0] port;
+    logic [RobIdxWidth-1:0] tag;
+    logic crit_beat;
+  } hyd_stage_t;
 
   function automatic logic way_state_parity(hyd_way_state_t state);
     return ^{state.valid, state.dirty, state.stash, state.owner, state.rrpv};

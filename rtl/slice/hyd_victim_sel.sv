@@ -63,12 +63,8 @@ module hyd_victim_sel
   assign rrpv_o = aged;
 
 `ifndef SYNTHESIS
-  always_comb begin
-    if (found_o) begin
-      assert (allowed_i[way_o])
-      else $error("hyd_victim_sel: victim outside the allowed ways");
-    end
-  end
+  // Checked where the victim is used, at a clock edge, because the inputs of this
+  // block settle over several delta cycles
 `endif
 
 endmodule

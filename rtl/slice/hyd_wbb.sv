@@ -5,7 +5,11 @@
 // compare against the entries not yet sent, and a miss on such a line copies it
 // from the youngest entry; that entry keeps its place until the copy is done.
 // Entries are sequence-numbered in send order, so a miss can also wait for the
-// B of one entry by comparing against the count of B responses.
+// B of one entry by comparing against the count of B responses. The line data
+// sits in two RAMs, one for even and one for odd entries, because both banks
+// can write consecutive entries in one cycle. Lines are read ahead into a
+// two-line queue so that the memory port sees them back to back, and a copy
+// read takes the RAM port first.
 module hyd_wbb
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -45,14 +49,27 @@ module hyd_wbb
   localparam int unsigned IdxBits = $clog2(NumWbb);
   localparam int unsigned CountWidth = $clog2(NumWbb + 1);
   localparam int unsigned RsvWidth = $clog2(NumWbb + 1) + 1;
+  localparam int unsigned NumHalves = 2;
+  localparam int unsigned RowBits = IdxBits - 1;
+  localparam int unsigned ReadAhead = 2;
+
+  // Line data of one entry
+  typedef struct packed {
+    logic [LineMaskWidth-1:0] mask;
+    logic [WordsPerLine-1:0]  poison;
+    logic [LineDataWidth-1:0] data;
+  } entry_data_t;
 
   logic [NumWbb-1:0] valid_q;
   logic [NumWbb-1:0] sent_q;
   logic [NumWbb-1:0] copy_q;
+  logic [NumWbb-1:0] full_q;
   logic [NumWbb-1:0][WbSeqWidth-1:0] seq_q;
-  hyd_wb_line_t [NumWbb-1:0] line_q;
+  logic [NumWbb-1:0][LineAddrWidth-1:0] line_q;
+  logic [NumWbb-1:0][FoldWidth-1:0] fold_q;
   logic [IdxBits-1:0] alloc_ptr_q;
   logic [IdxBits-1:0] send_ptr_q;
+  logic [IdxBits-1:0] fetch_ptr_q;
   logic [IdxBits-1:0] free_ptr_q;
   logic [CountWidth-1:0] used_q;
   logic [RsvWidth-1:0] reserved_q;
@@ -73,7 +90,7 @@ module hyd_wbb
     for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
       for (int unsigned i = 0; i < NumWbb; i++) begin
         lookup_match_o[bank][i] = lookup_valid_i[bank] && valid_q[i] && !sent_q[i] &&
-            (line_q[i].line == lookup_line_i[bank]);
+            (line_q[i] == lookup_line_i[bank]);
       end
     end
   end
@@ -89,13 +106,10 @@ module hyd_wbb
         end
       end
       youngest_idx_o[bank]  = WbbIdxWidth'(young);
-      youngest_full_o[bank] = &line_q[young].mask;
+      youngest_full_o[bank] = full_q[young];
       youngest_seq_o[bank]  = seq_q[young];
     end
   end
-
-  assign copy_data_o = line_q[IdxBits'(copy_idx_i)].data;
-  assign copy_poison_o = line_q[IdxBits'(copy_idx_i)].poison;
 
   // Entries promised to fill passes in flight
   assign available = RsvWidth'(NumWbb) - RsvWidth'(used_q) - reserved_q;
@@ -109,13 +123,120 @@ module hyd_wbb
   assign write_seq[1] = alloc_seq_q + WbSeqWidth'(write_i[0]);
   assign write_count = 2'(write_i[0]) + 2'(write_i[1]);
 
+  // Line data RAMs, even entries in half 0 and odd entries in half 1
+  logic [NumHalves-1:0] ram_we;
+  logic [NumHalves-1:0][RowBits-1:0] ram_waddr;
+  entry_data_t [NumHalves-1:0] ram_wdata;
+  logic [NumHalves-1:0] ram_re;
+  logic [NumHalves-1:0][RowBits-1:0] ram_raddr;
+  entry_data_t [NumHalves-1:0] ram_rdata;
+  logic fetch;
+  logic [IdxBits-1:0] ahead;
+  logic copy_half_q;
+  logic land_q;
+  logic land_half_q;
+  entry_data_t landed;
+  entry_data_t queue_head;
+  entry_data_t send_data;
+  logic queue_push;
+  logic queue_pop;
+  logic queue_empty;
+  logic queue_full;
+
+  always_comb begin
+    for (int unsigned half = 0; half < NumHalves; half++) begin
+      automatic logic from_bank1 = write_i[1] && (write_idx[1][0] == 1'(half));
+      ram_we[half] = (write_i[0] && (write_idx[0][0] == 1'(half))) || from_bank1;
+      ram_waddr[half] = from_bank1 ? write_idx[1][IdxBits-1:1] : write_idx[0][IdxBits-1:1];
+      ram_wdata[half].mask = line_i[0].mask;
+      ram_wdata[half].poison = line_i[0].poison;
+      ram_wdata[half].data = line_i[0].data;
+      if (from_bank1) begin
+        ram_wdata[half].mask   = line_i[1].mask;
+        ram_wdata[half].poison = line_i[1].poison;
+        ram_wdata[half].data   = line_i[1].data;
+      end
+    end
+  end
+
+  // Read ahead of the send pointer while the queue has room; a copy read has
+  // the port of its half, because the MSHR file takes the data next cycle
+  assign ahead = fetch_ptr_q - send_ptr_q;
+  assign fetch = valid_q[fetch_ptr_q] && !sent_q[fetch_ptr_q] &&
+      (ahead < IdxBits'(ReadAhead)) && !(copy_done_i && (copy_idx_i[0] == fetch_ptr_q[0]));
+
+  always_comb begin
+    for (int unsigned half = 0; half < NumHalves; half++) begin
+      automatic logic copy_read = copy_done_i && (copy_idx_i[0] == 1'(half));
+      ram_re[half] = copy_read || (fetch && (fetch_ptr_q[0] == 1'(half)));
+      ram_raddr[half] = copy_read ? copy_idx_i[IdxBits-1:1] : fetch_ptr_q[IdxBits-1:1];
+    end
+  end
+
+  for (genvar half = 0; half < NumHalves; half++) begin : gen_ram
+    hyd_ram_1r1w #(
+        .Depth(NumWbb / NumHalves),
+        .Width($bits(entry_data_t)),
+        .MaskWidth(1)
+    ) u_data_ram (
+        .clk_i  (clk_i),
+        .re_i   (ram_re[half]),
+        .raddr_i(ram_raddr[half]),
+        .rdata_o(ram_rdata[half]),
+        .we_i   (ram_we[half]),
+        .waddr_i(ram_waddr[half]),
+        .wmask_i(1'b1),
+        .wdata_i(ram_wdata[half])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_q <= 1'b0;
+      land_half_q <= 1'b0;
+      copy_half_q <= 1'b0;
+    end else begin
+      land_q <= fetch;
+      if (fetch) begin
+        land_half_q <= fetch_ptr_q[0];
+      end
+      if (copy_done_i) begin
+        copy_half_q <= copy_idx_i[0];
+      end
+    end
+  end
+
+  assign landed = ram_rdata[land_half_q];
+  assign copy_data_o = ram_rdata[copy_half_q].data;
+  assign copy_poison_o = ram_rdata[copy_half_q].poison;
+
+  // Lines read ahead wait here; an empty queue passes the landing line through
+  assign queue_push = land_q && !(queue_empty && send);
+  assign queue_pop = send && !queue_empty;
+
+  hyd_fifo #(
+      .Depth(ReadAhead),
+      .T(entry_data_t)
+  ) u_send_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (queue_push),
+      .data_i (landed),
+      .full_o (queue_full),
+      .pop_i  (queue_pop),
+      .data_o (queue_head),
+      .empty_o(queue_empty),
+      .count_o()
+  );
+
   // Drain in order, no bubble between lines
-  assign wb_valid_o = valid_q[send_ptr_q] && !sent_q[send_ptr_q];
+  assign send_data = queue_empty ? landed : queue_head;
+  assign wb_valid_o = !queue_empty || land_q;
   assign wb_o = '{
-          line: line_unhash(line_q[send_ptr_q].line, reg_cfg_i.bankmap),
-          mask: line_q[send_ptr_q].mask,
-          poison: line_q[send_ptr_q].poison,
-          data: line_q[send_ptr_q].data
+          line: line_q[send_ptr_q] ^ LineAddrWidth'(fold_q[send_ptr_q]),
+          mask: send_data.mask,
+          poison: send_data.poison,
+          data: send_data.data
       };
   assign send = wb_valid_o && wb_ready_i;
 
@@ -137,6 +258,7 @@ module hyd_wbb
       seq_q <= '0;
       alloc_ptr_q <= '0;
       send_ptr_q <= '0;
+      fetch_ptr_q <= '0;
       free_ptr_q <= '0;
       used_q <= '0;
       reserved_q <= '0;
@@ -158,6 +280,9 @@ module hyd_wbb
       if (copy_done_i) begin
         copy_q[IdxBits'(copy_idx_i)] <= 1'b0;
       end
+      if (fetch) begin
+        fetch_ptr_q <= fetch_ptr_q + 1'b1;
+      end
       if (send) begin
         sent_q[send_ptr_q] <= 1'b1;
         send_ptr_q <= send_ptr_q + 1'b1;
@@ -178,10 +303,17 @@ module hyd_wbb
     end
   end
 
+  // The bank-map fold of a line is taken as it is written, so the register
+  // path does not run on to the memory port. The bank map changes only while
+  // the cache is empty, so the fold cannot go stale.
   always_ff @(posedge clk_i) begin
     for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
       if (write_i[bank]) begin
-        line_q[write_idx[bank]] <= line_i[bank];
+        line_q[write_idx[bank]] <= line_i[bank].line;
+        fold_q[write_idx[bank]] <= bank_fold(
+            {line_i[bank].line, LineOffsetWidth'(0)}, reg_cfg_i.bankmap
+        );
+        full_q[write_idx[bank]] <= &line_i[bank].mask;
       end
     end
   end
@@ -196,6 +328,14 @@ module hyd_wbb
 
   assert property (wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(wb_o))
   else $error("hyd_wbb: write-back changed before its handshake");
+  assert property (wb_valid_o |-> wb_o.line == line_unhash(line_q[send_ptr_q], reg_cfg_i.bankmap))
+  else $error("hyd_wbb: bank map changed under a waiting write-back");
+  assert property (wb_valid_o |-> valid_q[send_ptr_q] && !sent_q[send_ptr_q])
+  else $error("hyd_wbb: line offered for an entry not waiting to be sent");
+  assert property (ahead <= IdxBits'(ReadAhead))
+  else $error("hyd_wbb: read too far ahead of the send pointer");
+  assert property (land_q |-> !queue_full || queue_pop)
+  else $error("hyd_wbb: read-ahead line with no room in the queue");
   assert property (write_i[0] |-> !valid_q[write_idx[0]])
   else $error("hyd_wbb: entry overwritten");
   assert property (write_i[1] |-> !valid_q[write_idx[1]])
@@ -220,8 +360,8 @@ module hyd_wbb
     assert property (copy_set_i[bank] |-> youngest_full_o[bank])
     else $error("hyd_wbb: copy from a partly written entry");
   end
-  assert property ((NumWbb & (NumWbb - 1)) == 0)
-  else $error("hyd_wbb: NumWbbEntries must be a power of two");
+  assert property ((NumWbb & (NumWbb - 1)) == 0 && NumWbb >= 4)
+  else $error("hyd_wbb: NumWbbEntries must be a power of two, at least 4");
 `endif
 
 endmodule

@@ -43,14 +43,27 @@ runs=(
   "reduced - errors 1 0"
   "reduced - noway 1 0"
   "reduced - youngest 1 0"
+  "reduced - caps 1 0"
+  "reduced - flush_pending 1 0"
+  "reduced - flush_writes 1 0"
+  "reduced - clean_inv 1 0"
+  "reduced - clean_scope 1 0"
+  "reduced - power_fail 1 0"
+  "reduced - events 1 0"
+  "reduced - stash 1 0"
+  "reduced - watermark 1 0"
+  "reduced - youngest_cap 1 0"
   "reduced - random 1 1500"
   "reduced - random 2 1500"
   "reduced - random 3 1500"
   "array SLICE_TB_ARRAY hit_latency 1 0"
   "array SLICE_TB_ARRAY dr2 1 0"
   "array SLICE_TB_ARRAY random 1 400"
+  "array SLICE_TB_ARRAY caps 1 0"
+  "array SLICE_TB_ARRAY flush_writes 1 0"
   "edge SLICE_TB_EDGE hit_latency 1 0"
   "edge SLICE_TB_EDGE random 1 400"
+  "edge SLICE_TB_EDGE caps 1 0"
 )
 
 for run in "${runs[@]}"; do
@@ -75,7 +88,7 @@ log=$out/verilator-build.log
 if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -f dv/unit/slice/slice_tb.f --top-module hyd_slice_tb -Mdir "$obj" > "$log" 2>&1; then
-  for run in "hit_latency 1 0" "dr1 1 0" "dr2 1 0" "dr3 1 0" "sr3 1 0" "errors 1 0" "noway 1 0" "youngest 1 0" "random 1 1000"; do
+  for run in "hit_latency 1 0" "dr1 1 0" "dr2 1 0" "dr3 1 0" "sr3 1 0" "errors 1 0" "noway 1 0" "youngest 1 0" "caps 1 0" "flush_pending 1 0" "flush_writes 1 0" "clean_inv 1 0" "clean_scope 1 0" "power_fail 1 0" "events 1 0" "stash 1 0" "watermark 1 0" "youngest_cap 1 0" "random 1 1000"; do
     set -- $run
     test=$1 seed=$2 requests=$3
     runlog=$out/verilator-$test-$seed.log
@@ -85,10 +98,6 @@ if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
 else
   judge "verilator build" 1 "$log" build
 fi
-
-# The youngest-copy rule runs as test youngest with two evictions of one line; the
-# case of two written-through copies at the dirty cap waits for the cap
-echo "NOT RUN dr16: needs write-through at the dirty cap, which the slice does not build yet"
 
 echo "slice: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -32,7 +32,7 @@ module hyd_slice_tb;
       .clk_i(clk),
       .rst_ni(tb_if.rst_n),
       .reg_cfg_i(tb_if.reg_cfg),
-      .power_fail_i(1'b0),
+      .power_fail_i(tb_if.power_fail),
       .req_valid_i(tb_if.req_valid[NumPorts-1:0]),
       .req_i(tb_if.req[NumPorts-1:0]),
       .credit_o(tb_if.credit[NumPorts-1:0]),
@@ -51,7 +51,7 @@ module hyd_slice_tb;
       .wb_ready_i(tb_if.wb_ready),
       .wb_done_valid_i(tb_if.wb_done_valid),
       .wb_done_i(tb_if.wb_done),
-      .event_o(),
+      .event_o(tb_if.events),
       .status_o(tb_if.status)
   );
 
@@ -76,6 +76,7 @@ module hyd_slice_tb;
       memory.step(cycle);
       for (int p = 0; p < NumPorts; p++) ports[p].step(cycle);
       if (tb_if.status.err.valid) err_seen[int'(tb_if.status.err.kind)]++;
+      monitor_throttle();
       if (dut.copy_valid) copies++;
       for (int b = 0; b < 2; b++) begin
         hyd_slice_pkg::hyd_mshr_upd_t upd;
@@ -211,6 +212,8 @@ module hyd_slice_tb;
     if (errors != 0) $fatal(1, "test %s failed", test_name);
     $finish;
   endtask
+
+`include "slice_tb_maint.svh"
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -521,13 +524,16 @@ module hyd_slice_tb;
     wait_idle();
   endtask
 
-  // A partition without ways: reads answered from the MSHR, writes go to memory
+  // A partition without ways: reads answered from the MSHR, the merged line goes
+  // to memory with full strobes
   task automatic test_noway();
     line_t  line;
     line_op op;
     data_t  data;
     data_t  expected;
+    int     write_backs_before;
     tb_if.reg_cfg.part[1].way_mask = '0;
+    write_backs_before = memory.write_backs;
     line = make_line(700, 19);
     op = queue_read(0, line);
     op.part = 1;
@@ -541,8 +547,12 @@ module hyd_slice_tb;
       $error("a partition without ways installed a line");
       failures++;
     end
-    if (memory.partial_write_backs == 0) begin
+    if (memory.write_backs == write_backs_before) begin
       $error("written bytes of a partition without ways did not reach memory");
+      failures++;
+    end
+    if (memory.partial_write_backs != 0) begin
+      $error("partial-strobe write without a fill error");
       failures++;
     end
     op = queue_read(2, line);
@@ -636,9 +646,15 @@ module hyd_slice_tb;
     end
     tb_if.rst_n   = 1'b0;
     tb_if.reg_cfg = '0;
-    for (int part = 0; part < NumPartitions; part++) tb_if.reg_cfg.part[part].way_mask = '1;
+    for (int part = 0; part < NumPartitions; part++) begin
+      tb_if.reg_cfg.part[part].way_mask = '1;
+      tb_if.reg_cfg.part[part].dirty_cap = '1;
+      tb_if.reg_cfg.part[part].high_watermark = '1;
+      tb_if.reg_cfg.part[part].stash_limit = '1;
+    end
     tb_if.req_valid = '0;
     tb_if.req = '0;
+    tb_if.power_fail = 1'b0;
     tb_if.rd_ready = '0;
     tb_if.fill_req_ready = 1'b0;
     tb_if.fill_beat_valid = 1'b0;
@@ -665,6 +681,16 @@ module hyd_slice_tb;
       "errors": test_errors();
       "noway": test_noway();
       "youngest": test_youngest();
+      "caps": test_caps();
+      "flush_pending": test_flush_pending();
+      "flush_writes": test_flush_writes();
+      "clean_inv": test_clean_inv();
+      "clean_scope": test_clean_scope();
+      "power_fail": test_power_fail();
+      "events": test_events();
+      "stash": test_stash();
+      "watermark": test_watermark();
+      "youngest_cap": test_youngest_cap();
       default: begin
         $error("unknown test %s", test_name);
         failures++;

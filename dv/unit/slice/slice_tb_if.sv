@@ -25,4 +25,6 @@ interface hyd_slice_tb_if (
   logic wb_done_valid;
   hyd_wb_done_t wb_done;
   hyd_slice_status_t status;
+  logic power_fail;
+  logic [NumEvents-1:0] events;
 endinterface

@@ -323,12 +323,18 @@ package hyd_slice_tb_pkg;
     int tag_value;
     write_rec rec_ack;
     int part;
+    bit stash;
+    bit window;
+    int event_id;
 
     function new();
       expect_err = 0;
       check_data = 1;
       done = 0;
       part = 0;
+      stash = 0;
+      window = 0;
+      event_id = 0;
     endfunction
   endclass
 
@@ -479,6 +485,10 @@ package hyd_slice_tb_pkg;
           req.tag = RobIdxWidth'(tag);
           req.crit_beat = op.crit_beat;
           req.part = PartIdWidth'(op.part);
+          req.stash = op.stash || op.window;
+          req.window_hit = op.window;
+          req.event_id = EventIdWidth'(op.event_id);
+          req.event_en = op.window && op.write;
           req.mask = op.write ? op.mask : '0;
           req.data = op.write ? op.data : '0;
           vif.req[port] = req;
