@@ -101,6 +101,12 @@ package hyd_tb_pkg;
   `include "hyd_test_basic.svh"
   `include "hyd_test_traffic.svh"
   `include "hyd_test_directed.svh"
+  `include "hyd_ref_part.svh"
+  `include "hyd_test_part.svh"
+  `include "hyd_test_flush.svh"
+  `include "hyd_test_stash.svh"
+  `include "hyd_test_errors.svh"
+  `include "hyd_test_regs.svh"
   `include "hyd_test_registry.svh"
 
 endpackage

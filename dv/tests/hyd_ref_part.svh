@@ -140,13 +140,13 @@ class hyd_part_model;
                          output bit stash, output int win);
     win = window_of(a);
     if (win >= 0) begin
-      part = win_part[win];
+      part  = win_part[win];
       stash = 1;
     end else if (user[UserPartValidBit]) begin
-      part = user[3:0];
+      part  = user[3:0];
       stash = user[UserStashBit];
     end else begin
-      part = default_part[port];
+      part  = default_part[port];
       stash = user[UserStashBit];
     end
   endfunction
@@ -174,7 +174,7 @@ class hyd_part_model;
   endfunction
 
   // One line piece performed at its slice
-  function void access(int port, addr_t a, bit [ReqUserWidth-1:0] user, bit write);
+  function void access (int port, addr_t a, bit [ReqUserWidth-1:0] user, bit write);
     line_t l;
     int part;
     int win;
@@ -217,7 +217,9 @@ class hyd_part_model;
   function void maint_done(int unsigned op, int unsigned scope, int unsigned part, line_t base,
                            line_t limit);
     line_t todo[$];
-    foreach (lines[l]) if (op == OpFlushAll || in_scope(l, scope, part, base, limit)) todo.push_back(l);
+    foreach (lines[l]) begin
+      if (op == OpFlushAll || in_scope(l, scope, part, base, limit)) todo.push_back(l);
+    end
     foreach (todo[i]) begin
       hyd_line_state st;
       st = new();
@@ -292,7 +294,8 @@ class hyd_test_ext extends hyd_test_base;
   function void monitor_cycle(longint c);
     longint b;
     if (env.ctrl.rst_n !== 1'b1) return;
-    for (int e = 0; e < NumEvents; e++) if (env.ctrl.event_pulse[e] === 1'b1) event_cycles[e].push_back(c);
+    for (int e = 0; e < NumEvents; e++)
+    if (env.ctrl.event_pulse[e] === 1'b1) event_cycles[e].push_back(c);
     b = 0;
     foreach (env.mem[m]) b += env.mem[m].b_count;
     if (b != mem_b_seen) begin
@@ -313,7 +316,8 @@ class hyd_test_ext extends hyd_test_base;
         int unsigned n;
         n = compare_memory_at(c, "at the rise of flush_done");
         flush_mismatches += n;
-        tb_info($sformatf("flush_done rose; memory compared with the flat model, %0d bytes differ", n));
+        tb_info($sformatf(
+                "flush_done rose; memory compared with the flat model, %0d bytes differ", n));
       end
     end
     if (env.ctrl.flush_done !== 1'b1) flush_rise_cycle = -1;
@@ -338,13 +342,33 @@ class hyd_test_ext extends hyd_test_base;
         if (!found) begin
           mismatches++;
           if (mismatches <= max_report) begin
-            tb_error($sformatf("%s: memory byte %010h holds %02h, the flat model expects %02h",
-                               why, {l, 6'b0} + b, mem[b*8+:8], values[0]));
+            tb_error($sformatf(
+                     "%s: memory byte %010h holds %02h, the flat model expects %02h (%s)",
+                     why,
+                     {l, 6'b0} + b,
+                     mem[b*8+:8],
+                     values[0],
+                     last_write_of(
+                         l, b
+                     )
+                     ));
           end
         end
       end
     end
     return mismatches;
+  endfunction
+
+  // When the last write of a byte was acknowledged, for reports
+  function string last_write_of(line_t l, int unsigned b);
+    longint e;
+    e = -1;
+    foreach (env.model.lines[l].events[i]) begin
+      if (env.model.lines[l].events[i].mask[b] && env.model.lines[l].events[i].e > e)
+        e = env.model.lines[l].events[i].e;
+    end
+    if (e < 0) return "its last write was folded into the model earlier";
+    return $sformatf("last write's B in cycle %0d", e);
   endfunction
 
   // Memory holds the model's settled value of one line
@@ -368,7 +392,7 @@ class hyd_test_ext extends hyd_test_base;
                   output bit err, output longint access_cycle, output longint done_cycle,
                   input bit [3:0] strb = 4'hf, input int unsigned limit = 200000);
     hyd_apb_req_t q;
-    int unsigned waited;
+    int unsigned  waited;
     @(negedge env.ctrl.clk_i);
     q = '0;
     q.psel = 1'b1;
@@ -399,8 +423,9 @@ class hyd_test_ext extends hyd_test_base;
       end
       waited++;
       if (waited > limit) begin
-        tb_error($sformatf("APB %s at %03h: no PREADY after %0d cycles", write ? "write" : "read",
-                           addr, waited));
+        tb_error(
+            $sformatf(
+            "APB %s at %03h: no PREADY after %0d cycles", write ? "write" : "read", addr, waited));
         break;
       end
       @(negedge env.ctrl.clk_i);
@@ -416,8 +441,8 @@ class hyd_test_ext extends hyd_test_base;
     longint d;
     apb_access(1, addr, data, unused, err, a, d, strb);
     if (err !== expect_err) begin
-      tb_error($sformatf("APB write %03h = %08h: PSLVERR %0d, expected %0d", addr, data, err,
-                         expect_err));
+      tb_error($sformatf(
+               "APB write %03h = %08h: PSLVERR %0d, expected %0d", addr, data, err, expect_err));
     end
   endtask
 
@@ -436,8 +461,14 @@ class hyd_test_ext extends hyd_test_base;
     bit [31:0] data;
     rd(addr, data);
     if ((data & mask) !== (value & mask)) begin
-      tb_error($sformatf("%s register %03h reads %08h, expected %08h under mask %08h", what, addr,
-                         data, value, mask));
+      tb_error($sformatf(
+               "%s register %03h reads %08h, expected %08h under mask %08h",
+               what,
+               addr,
+               data,
+               value,
+               mask
+               ));
     end
   endtask
 
@@ -458,10 +489,13 @@ class hyd_test_ext extends hyd_test_base;
 
   task set_window(int unsigned n, addr_t base, int unsigned size_log2, int unsigned part,
                   int unsigned event_id, bit enable = 1);
-    wr(OffCqwinCtrl + WinStride * n, {3'b0, 5'(event_id), 4'b0, 4'(part), 3'b0, 5'(size_log2), 8'h0});
+    wr(OffCqwinCtrl + WinStride * n, {3'b0, 5'(event_id), 4'b0, 4'(part), 3'b0, 5'(size_log2), 8'h0
+       });
     wr(OffCqwinBaseLo + WinStride * n, {base[31:6], 6'b0});
     wr(OffCqwinBaseHi + WinStride * n, {24'b0, base[39:32]});
-    if (enable) wr(OffCqwinCtrl + WinStride * n, {3'b0, 5'(event_id), 4'b0, 4'(part), 3'b0, 5'(size_log2), 7'h0, 1'b1});
+    if (enable)
+      wr(OffCqwinCtrl + WinStride * n, {
+         3'b0, 5'(event_id), 4'b0, 4'(part), 3'b0, 5'(size_log2), 7'h0, 1'b1});
     pm.win_en[n] = enable;
     pm.win_base[n] = base;
     pm.win_size_log2[n] = size_log2;
@@ -489,8 +523,9 @@ class hyd_test_ext extends hyd_test_base;
     apb_access(1, OffMaintCmd, MaintStart | (32'(part) << 8) | (32'(scope) << 4) | 32'(op), unused,
                err, a, start);
     if (err !== expect_err) begin
-      tb_error($sformatf("MAINT_CMD op %0d scope %0d: PSLVERR %0d, expected %0d", op, scope, err,
-                         expect_err));
+      tb_error($sformatf(
+               "MAINT_CMD op %0d scope %0d: PSLVERR %0d, expected %0d", op, scope, err, expect_err
+               ));
     end
   endtask
 
@@ -502,8 +537,9 @@ class hyd_test_ext extends hyd_test_base;
       rd(OffMaintStatus, status);
       if (!status[StatusBusy] && status[StatusDone]) break;
       if (tb_cycle - start > limit) begin
-        tb_error($sformatf("maintenance operation not done after %0d cycles (MAINT_STATUS %08h)",
-                           limit, status));
+        tb_error(
+            $sformatf(
+            "maintenance operation not done after %0d cycles (MAINT_STATUS %08h)", limit, status));
         break;
       end
       env.wait_cycles(8);
@@ -563,21 +599,51 @@ class hyd_test_ext extends hyd_test_base;
       rd(OffPartDirtyCap + PartStride * p, cap);
       rd(OffCntDirty + CntStride * p, dirty);
       if (dirty > (pm.share(cap) << SliceShift)) begin
-        tb_error($sformatf("%s: partition %0d has %0d dirty lines, cap %0d allows %0d", phase, p,
-                           dirty, cap, pm.share(cap) << SliceShift));
+        tb_error($sformatf(
+                 "%s: partition %0d has %0d dirty lines, cap %0d allows %0d",
+                 phase,
+                 p,
+                 dirty,
+                 cap,
+                 pm.share(
+                     cap
+                 ) << SliceShift
+                 ));
       end
       if (dirty > (pm.share(pm.cap[p]) << SliceShift)) begin
-        tb_error($sformatf("%s: partition %0d has %0d dirty lines, the model's cap %0d allows %0d",
-                           phase, p, dirty, pm.cap[p], pm.share(pm.cap[p]) << SliceShift));
+        tb_error($sformatf(
+                 "%s: partition %0d has %0d dirty lines, the model's cap %0d allows %0d",
+                 phase,
+                 p,
+                 dirty,
+                 pm.cap[p],
+                 pm.share(
+                     pm.cap[p]
+                 ) << SliceShift
+                 ));
       end
       cap_checks++;
       if (exact) begin
         rd(OffCntValid + CntStride * p, valid);
         rd(OffCntStash + CntStride * p, stash);
         if (valid != pm.total(0, p) || dirty != pm.total(1, p) || stash != pm.total(2, p)) begin
-          tb_error($sformatf("%s: partition %0d counts valid %0d dirty %0d stash %0d, the model has %0d %0d %0d",
-                             phase, p, valid, dirty, stash, pm.total(0, p), pm.total(1, p),
-                             pm.total(2, p)));
+          tb_error($sformatf(
+                   "%s: partition %0d counts valid %0d dirty %0d stash %0d, the model has %0d %0d %0d",
+                   phase,
+                   p,
+                   valid,
+                   dirty,
+                   stash,
+                   pm.total(
+                       0, p
+                   ),
+                   pm.total(
+                       1, p
+                   ),
+                   pm.total(
+                       2, p
+                   )
+                   ));
         end
       end
     end
@@ -586,18 +652,21 @@ class hyd_test_ext extends hyd_test_base;
   task expect_counts(string phase, int unsigned p, int valid, int dirty, int stash = -1);
     bit [31:0] v;
     rd(OffCntValid + CntStride * p, v);
-    if (valid >= 0 && v != valid) tb_error($sformatf("%s: CNT_VALID %0d reads %0d, expected %0d", phase, p, v, valid));
+    if (valid >= 0 && v != valid)
+      tb_error($sformatf("%s: CNT_VALID %0d reads %0d, expected %0d", phase, p, v, valid));
     rd(OffCntDirty + CntStride * p, v);
-    if (dirty >= 0 && v != dirty) tb_error($sformatf("%s: CNT_DIRTY %0d reads %0d, expected %0d", phase, p, v, dirty));
+    if (dirty >= 0 && v != dirty)
+      tb_error($sformatf("%s: CNT_DIRTY %0d reads %0d, expected %0d", phase, p, v, dirty));
     if (stash >= 0) begin
       rd(OffCntStash + CntStride * p, v);
-      if (v != stash) tb_error($sformatf("%s: CNT_STASH %0d reads %0d, expected %0d", phase, p, v, stash));
+      if (v != stash)
+        tb_error($sformatf("%s: CNT_STASH %0d reads %0d, expected %0d", phase, p, v, stash));
     end
   endtask
 
   // Requests
-  function hyd_axi_txn wr_line(int port, addr_t a, bit [ReqUserWidth-1:0] user = 0,
-                               bit zero = 0, bit track = 1);
+  function hyd_axi_txn wr_line(int port, addr_t a, bit [ReqUserWidth-1:0] user = 0, bit zero = 0,
+                               bit track = 1);
     hyd_axi_txn t;
     t = new();
     t.make_line(1, a, 1);
@@ -624,7 +693,7 @@ class hyd_test_ext extends hyd_test_base;
     t.user = user;
     for (int w = 0; w < DataWidth / 32; w++) d[w*32+:32] = $urandom;
     s = '0;
-    for (int unsigned b = 0; b < nbytes; b++) s[(a % BeatBytes) + b] = 1'b1;
+    for (int unsigned b = 0; b < nbytes; b++) s[(a%BeatBytes)+b] = 1'b1;
     t.wdata.push_back(d);
     t.wstrb.push_back(s);
     env.req[port].push(t);
@@ -638,7 +707,7 @@ class hyd_test_ext extends hyd_test_base;
     t = new();
     t.make_line(0, a, lines);
     t.user = user;
-    t.id = 3;
+    t.id   = 3;
     env.req[port].push(t);
     if (track) for (int unsigned k = 0; k < lines; k++) pm.access(port, a + 64 * k, user, 0);
     return t;
@@ -685,10 +754,15 @@ class hyd_test_ext extends hyd_test_base;
       a = r.beat_addr(i);
       for (int unsigned b = lo; b <= hi; b++) begin
         byte unsigned want;
-        want = expected[(a[5] * StrbWidth + b) * 8+:8];
+        want = expected[(a[5]*StrbWidth+b)*8+:8];
         if (r.rdata_seen[i][b*8+:8] != want) begin
-          tb_error($sformatf("%s: byte %010h reads %02h, expected %02h", what,
-                             (a & ~addr_t'(31)) + b, r.rdata_seen[i][b*8+:8], want));
+          tb_error($sformatf(
+                   "%s: byte %010h reads %02h, expected %02h",
+                   what,
+                   (a & ~addr_t'(31)) + b,
+                   r.rdata_seen[i][b*8+:8],
+                   want
+                   ));
           return;
         end
       end
@@ -715,7 +789,7 @@ class hyd_test_ext extends hyd_test_base;
       for (int unsigned s = 0; s < NumSlices; s++) begin
         int unsigned k;
         int unsigned set;
-        k = i % sets_used;
+        k   = i % sets_used;
         set = packed_colors ? (Cfg.SetsPerSlice - sets_used + k) : k;
         list.push_back(addr_of(s, set, first_tag + i / sets_used));
       end
@@ -738,7 +812,7 @@ class hyd_test_ext extends hyd_test_base;
   function hyd_axi_txn tagged_random(bit is_write, bit [ReqUserWidth-1:0] users[$]);
     hyd_axi_txn t;
     t = random_txn(is_write);
-    t.user = users[$urandom_range(users.size() - 1, 0)];
+    t.user = users[$urandom_range(users.size()-1, 0)];
     return t;
   endfunction
 
@@ -769,6 +843,7 @@ class hyd_test_ext extends hyd_test_base;
   task finish_checks();
     quiesce();
     check_caps("end of test");
-    if (flush_mismatches != 0) tb_error($sformatf("%0d bytes of memory differed at flush_done", flush_mismatches));
+    if (flush_mismatches != 0)
+      tb_error($sformatf("%0d bytes of memory differed at flush_done", flush_mismatches));
   endtask
 endclass

@@ -9,7 +9,8 @@ class hyd_test_err_base extends hyd_test_ext;
   // Reads of other lines of one set, enough to push a line out under SRRIP
   task evict_set_lines(int unsigned slice, int unsigned set, int unsigned first_tag);
     hyd_axi_txn list[$];
-    for (int unsigned k = 0; k < 64; k++) list.push_back(rd_line(k % NumReq, addr_of(slice, set, first_tag + k), 0, 1, 0));
+    for (int unsigned k = 0; k < 64; k++)
+      list.push_back(rd_line(k % NumReq, addr_of(slice, set, first_tag + k), 0, 1, 0));
     wait_all(list);
   endtask
 
@@ -23,6 +24,9 @@ class hyd_test_err_base extends hyd_test_ext;
       mask |= 32'h03ff_0000;
     end
     expect_reg(OffErrLogInfo, want, mask, "ERR_LOG_INFO:");
+
+    // The tag of a parity error is not known, so only the data and memory errors name the line
+    if (kind == ErrKindTagParity) return;
     expect_reg(OffErrLogAddrLo, {a[31:6], 6'b0}, '1, "ERR_LOG_ADDR_LO:");
     expect_reg(OffErrLogAddrHi, a[39:32], '1, "ERR_LOG_ADDR_HI:");
   endtask
@@ -37,14 +41,22 @@ class hyd_test_err_base extends hyd_test_ext;
     line_data_t mem;
     line_data_t want;
     bit [WordsPerLine-1:0] seen;
-    mem = env.dram.read_line(line_of(a));
+    mem  = env.dram.read_line(line_of(a));
     want = line_image(a);
     seen = env.dram.read_poison(line_of(a));
-    if (seen != poison) tb_error($sformatf("%s: memory poison bits of %010h are %08b, expected %08b", what, a, seen, poison));
+    if (seen != poison)
+      tb_error($sformatf(
+               "%s: memory poison bits of %010h are %08b, expected %08b", what, a, seen, poison));
     for (int w = 0; w < WordsPerLine; w++) begin
       if (!poison[w] && mem[w*64+:64] != want[w*64+:64]) begin
-        tb_error($sformatf("%s: memory word %0d of %010h is %016h, expected %016h", what, w, a, mem[w*64+:64],
-                           want[w*64+:64]));
+        tb_error($sformatf(
+                 "%s: memory word %0d of %010h is %016h, expected %016h",
+                 what,
+                 w,
+                 a,
+                 mem[w*64+:64],
+                 want[w*64+:64]
+                 ));
       end
     end
   endfunction

@@ -72,6 +72,6 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
       dr09 = new(env);
       return dr09;
     end
-    default: return null;
+    default: return create_part_test(name, env);
   endcase
 endfunction

@@ -17,8 +17,10 @@ class hyd_test_regs_base extends hyd_test_ext;
         if (watch_ready) begin
           bit any;
           any = 0;
-          foreach (env.req[p]) any |= (env.req[p].vif.rsp.aw_ready === 1'b1) || (env.req[p].vif.rsp.ar_ready === 1'b1);
-          ready_high[tb_cycle - 1] = any;
+          foreach (env.req[p]) begin
+            any |= (env.req[p].vif.rsp.aw_ready === 1'b1) || (env.req[p].vif.rsp.ar_ready === 1'b1);
+          end
+          ready_high[tb_cycle-1] = any;
         end
       end
     join_none
@@ -33,11 +35,16 @@ class hyd_test_regs_base extends hyd_test_ext;
     watch_ready = 1;
     apb_access(1, OffBankmap, value, unused, err, access_cycle, done_cycle);
     watch_ready = 0;
-    if (err !== expect_err) tb_error($sformatf("BANKMAP write %08h: PSLVERR %0d, expected %0d", value, err, expect_err));
+    if (err !== expect_err)
+      tb_error($sformatf("BANKMAP write %08h: PSLVERR %0d, expected %0d", value, err, expect_err));
     for (longint c = access_cycle + 3; c <= done_cycle; c++) begin
       if (ready_high.exists(c) && ready_high[c]) begin
-        tb_error($sformatf("AWREADY or ARREADY high in cycle %0d of a bank map write (access from %0d to %0d)", c,
-                           access_cycle, done_cycle));
+        tb_error($sformatf(
+                 "AWREADY or ARREADY high in cycle %0d of a bank map write (access from %0d to %0d)",
+                 c,
+                 access_cycle,
+                 done_cycle
+                 ));
         break;
       end
     end
@@ -46,7 +53,7 @@ class hyd_test_regs_base extends hyd_test_ext;
   function hyd_bankmap_t map_of(bit [31:0] value);
     hyd_bankmap_t m;
     for (int k = 0; k < NumBankBits; k++) begin
-      m.enable[k] = value[8*k+7];
+      m.enable[k]   = value[8*k+7];
       m.position[k] = value[8*k+:6];
     end
     return m;
@@ -68,17 +75,23 @@ class hyd_test_regs_access extends hyd_test_regs_base;
     expect_reg(OffGeometry1, 32'h2010_0400, '1, "GEOMETRY1:");
     expect_reg(OffBankmap, 0, '1, "BANKMAP:");
     for (int p = 0; p < NumReq; p++) expect_reg(OffDefaultPart + 4 * p, 0, '1, "DEFAULT_PART:");
-    for (bit [11:0] a = OffMaintCmd; a <= OffMaintLimitHi; a += 4) expect_reg(a, 0, '1, "maintenance:");
+    for (bit [11:0] a = OffMaintCmd; a <= OffMaintLimitHi; a += 4)
+      expect_reg(a, 0, '1, "maintenance:");
     for (bit [11:0] a = OffErrStatus; a <= OffErrInject; a += 4) expect_reg(a, 0, '1, "errors:");
     for (int n = 0; n < 5; n++) expect_reg(OffErrCount + 4 * n, 0, '1, "ERR_COUNT:");
     expect_reg(OffIrqEnable, 32'h0000_1e00, '1, "IRQ_ENABLE:");
     expect_reg(OffIrqStatus, 0, '1, "IRQ_STATUS:");
     for (int p = 0; p < NumPartitions; p++) begin
-      expect_reg(OffPartWays + PartStride * p, (p == 0) ? 32'hffff : 0, '1, $sformatf("PART_WAYS %0d:", p));
-      expect_reg(OffPartDirtyCap + PartStride * p, CacheLines, '1, $sformatf("PART_DIRTY_CAP %0d:", p));
+      expect_reg(OffPartWays + PartStride * p, (p == 0) ? 32'hffff : 0, '1, $sformatf(
+                 "PART_WAYS %0d:", p));
+      expect_reg(OffPartDirtyCap + PartStride * p, CacheLines, '1, $sformatf(
+                 "PART_DIRTY_CAP %0d:", p));
       expect_reg(OffPartHighWm + PartStride * p, CacheLines, '1, $sformatf("PART_HIGH_WM %0d:", p));
-      expect_reg(OffPartStashLimit + PartStride * p, CacheLines, '1, $sformatf("PART_STASH_LIMIT %0d:", p));
-      for (int k = 0; k < 5; k++) expect_reg(OffCntValid + CntStride * p + 4 * k, 0, '1, $sformatf("counter %0d of partition %0d:", k, p));
+      expect_reg(OffPartStashLimit + PartStride * p, CacheLines, '1, $sformatf(
+                 "PART_STASH_LIMIT %0d:", p));
+      for (int k = 0; k < 5; k++)
+      expect_reg(OffCntValid + CntStride * p + 4 * k, 0, '1, $sformatf(
+                 "counter %0d of partition %0d:", k, p));
     end
     for (int n = 0; n < NumWindows; n++) begin
       expect_reg(OffCqwinBaseLo + WinStride * n, 0, '1, $sformatf("CQWIN_BASE_LO %0d:", n));
@@ -109,7 +122,8 @@ class hyd_test_regs_access extends hyd_test_regs_base;
 
     // The register port works during initialization
     env.wait_cycles(20);
-    if (env.req[0].first_accept >= 0) tb_info("initialization had already ended at the first register read");
+    if (env.req[0].first_accept >= 0)
+      tb_info("initialization had already ended at the first register read");
     expect_reset_values();
     wait_ready();
     start_monitors();
@@ -139,9 +153,11 @@ class hyd_test_regs_access extends hyd_test_regs_base;
 
     // PSTRB picks the bytes written
     wr(OffPartWays + PartStride * 6, 32'haabb_ccdd, 0, 4'b0001);
-    expect_reg(OffPartWays + PartStride * 6, 32'h0000_00dd, '1, "PART_WAYS after a one-byte write:");
+    expect_reg(OffPartWays + PartStride * 6, 32'h0000_00dd, '1,
+               "PART_WAYS after a one-byte write:");
     wr(OffPartWays + PartStride * 6, 32'h1122_3344, 0, 4'b1100);
-    expect_reg(OffPartWays + PartStride * 6, 32'h1122_00dd, '1, "PART_WAYS after a two-byte write:");
+    expect_reg(OffPartWays + PartStride * 6, 32'h1122_00dd, '1,
+               "PART_WAYS after a two-byte write:");
     wr(OffPartWays + PartStride * 6, 0);
 
     // Write-one-to-clear and write-to-clear registers take writes
@@ -178,8 +194,26 @@ class hyd_test_regs_access extends hyd_test_regs_base;
     for (int s = NumSlices; s < MaxSlices; s++) refused_write(OffErrInject, s);
 
     // Unmapped addresses answer PSLVERR on reads and writes
-    unmapped = '{12'h014, 12'h01c, 12'h030, 12'h03c, 12'h058, 12'h05c, 12'h074, 12'h094, 12'h09c,
-                 12'h0a8, 12'h0fc, 12'h20c, 12'h3fc, 12'h414, 12'h5fc, 12'h600, 12'h7fc, 12'hffc};
+    unmapped = '{
+        12'h014,
+        12'h01c,
+        12'h030,
+        12'h03c,
+        12'h058,
+        12'h05c,
+        12'h074,
+        12'h094,
+        12'h09c,
+        12'h0a8,
+        12'h0fc,
+        12'h20c,
+        12'h3fc,
+        12'h414,
+        12'h5fc,
+        12'h600,
+        12'h7fc,
+        12'hffc
+    };
     for (int p = NumReq; p < MaxReqPorts; p++) unmapped.push_back(OffDefaultPart + 4 * p);
     foreach (unmapped[i]) begin
       bit [31:0] v;
@@ -238,7 +272,8 @@ class hyd_test_bankmap_reject extends hyd_test_regs_base;
 
     // A position below 12 is refused at once, without the drain
     bankmap_write(32'h0000_008b, 1, a, d);
-    if (d - a > 2) tb_error($sformatf("a bank map write with a bad position took %0d cycles", d - a));
+    if (d - a > 2)
+      tb_error($sformatf("a bank map write with a bad position took %0d cycles", d - a));
     random_traffic(1000, 30);
     finish_checks();
   endtask
@@ -277,8 +312,14 @@ class hyd_test_dr11_bankmap_mid_burst extends hyd_test_regs_base;
     env.req[0].w_valid_percent = 100;
     while (!done) env.wait_cycles(1);
     env.wait_txn(t);
-    if (t.t_b > d + 1 && t.t_wlast > d) tb_error("the write burst finished only after the bank map write");
-    tb_info($sformatf("bank map write %08h: %s after %0d cycles", value, expect_err ? "refused" : "accepted", d - a));
+    if (t.t_b > d + 1 && t.t_wlast > d)
+      tb_error("the write burst finished only after the bank map write");
+    tb_info($sformatf(
+            "bank map write %08h: %s after %0d cycles",
+            value,
+            expect_err ? "refused" : "accepted",
+            d - a
+            ));
   endtask
 
   task body();
@@ -295,7 +336,8 @@ class hyd_test_dr11_bankmap_mid_burst extends hyd_test_regs_base;
     expect_reg(OffBankmap, 32'h9190_8e8d, '1, "BANKMAP after an accepted write:");
     quiesce();
     for (int i = 0; i < 4; i++) begin
-      if (!memory_matches(line_of(burst + 64 * i))) tb_error($sformatf("line %0d of the uncached burst is not in memory", i));
+      if (!memory_matches(line_of(burst + 64 * i)))
+        tb_error($sformatf("line %0d of the uncached burst is not in memory", i));
     end
 
     // One valid line: refused
@@ -340,10 +382,12 @@ class hyd_test_hash_placement extends hyd_test_regs_base;
       addr_t h;
       a = {$urandom, $urandom} & 40'hff_ffff_ffc0;
       h = spec_hash(a, pos, en);
-      if (line_hash(a[AddrWidth-1:LineOffsetWidth], tb_bankmap) != h[AddrWidth-1:LineOffsetWidth]) bad++;
+      if (line_hash(a[AddrWidth-1:LineOffsetWidth], tb_bankmap) != h[AddrWidth-1:LineOffsetWidth])
+        bad++;
       if (spec_hash(h, pos, en) != a) bad++;
     end
-    if (bad != 0) tb_error($sformatf("%0d addresses hash differently from the specification's table", bad));
+    if (bad != 0)
+      tb_error($sformatf("%0d addresses hash differently from the specification's table", bad));
 
     // Misses over every combination of the bank bits land where the hash puts them
     for (int i = 0; i < 64; i++) begin
@@ -355,7 +399,8 @@ class hyd_test_hash_placement extends hyd_test_regs_base;
     foreach (tries[i]) list.push_back(rd_line(i % NumReq, tries[i]));
     wait_all(list);
     foreach (tries[i]) begin
-      if (!env.dram.last_ar.exists(line_of(tries[i]))) tb_error($sformatf("no fill read of %010h", tries[i]));
+      if (!env.dram.last_ar.exists(line_of(tries[i])))
+        tb_error($sformatf("no fill read of %010h", tries[i]));
     end
     list.delete();
     foreach (tries[i]) list.push_back(wr_bytes((i + 1) % NumReq, tries[i] + 8, 8));
@@ -363,7 +408,9 @@ class hyd_test_hash_placement extends hyd_test_regs_base;
     list.delete();
     foreach (tries[i]) list.push_back(rd_line((i + 2) % NumReq, tries[i]));
     wait_all(list);
-    foreach (list[i]) if (!was_hit(list[i])) tb_error($sformatf("line %010h missed after it was written", tries[i]));
+    foreach (list[i])
+      if (!was_hit(list[i]))
+        tb_error($sformatf("line %010h missed after it was written", tries[i]));
     random_traffic(1500, 30);
     quiesce();
   endtask
@@ -380,13 +427,15 @@ class hyd_test_hash_placement extends hyd_test_regs_base;
 
     // The worked example of the specification
     pos = '{13, 14, 16, 17};
-    ex = 40'h8_4003_6a40;
-    h = spec_hash(ex, pos, 4'hf);
+    ex  = 40'h8_4003_6a40;
+    h   = spec_hash(ex, pos, 4'hf);
     if (h != 40'h8_4003_6340) tb_error($sformatf("example hashes to %010h", h));
     if (NumSlices == 4) begin
-      if (h[7:6] != 1 || h[17:8] != 10'h363 || h[39:18] != 22'h21000) tb_error("example fields differ from the specification (array)");
+      if (h[7:6] != 1 || h[17:8] != 10'h363 || h[39:18] != 22'h21000)
+        tb_error("example fields differ from the specification (array)");
     end else begin
-      if (h[6] != 1 || h[16:7] != 10'h2c6 || h[39:17] != 23'h42001) tb_error("example fields differ from the specification (edge)");
+      if (h[6] != 1 || h[16:7] != 10'h2c6 || h[39:17] != 23'h42001)
+        tb_error("example fields differ from the specification (edge)");
     end
 
     bankmap_write(32'h9190_8e8d, 0, a, d);
@@ -441,41 +490,146 @@ function automatic hyd_test_base create_part_test(string name, hyd_env env);
   hyd_test_dr11_bankmap_mid_burst t_dr11_bankmap_mid_burst;
   hyd_test_hash_placement t_hash_placement;
   case (name)
-    "partition_ways": begin t_partition_ways = new(env); return t_partition_ways; end
-    "way_mask_shrink": begin t_way_mask_shrink = new(env); return t_way_mask_shrink; end
-    "dr06_small_caps": begin t_dr06_small_caps = new(env); return t_dr06_small_caps; end
-    "cap_reject": begin t_cap_reject = new(env); return t_cap_reject; end
-    "high_watermark": begin t_high_watermark = new(env); return t_high_watermark; end
-    "flush_all_dirty": begin t_flush_all_dirty = new(env); return t_flush_all_dirty; end
-    "dr07_flush_at_cap": begin t_dr07_flush_at_cap = new(env); return t_dr07_flush_at_cap; end
-    "dr08_flush_partial_misses": begin t_dr08_flush_partial_misses = new(env); return t_dr08_flush_partial_misses; end
-    "dr08_flush_with_writes": begin t_dr08_flush_with_writes = new(env); return t_dr08_flush_with_writes; end
-    "sr1_flush_done_pending_write": begin t_sr1_flush_done_pending_write = new(env); return t_sr1_flush_done_pending_write; end
-    "sr4_flush_inflight_dirty": begin t_sr4_flush_inflight_dirty = new(env); return t_sr4_flush_inflight_dirty; end
-    "sr5_clean_inv_outstanding_miss": begin t_sr5_clean_inv_outstanding_miss = new(env); return t_sr5_clean_inv_outstanding_miss; end
-    "maint_scopes": begin t_maint_scopes = new(env); return t_maint_scopes; end
-    "power_fail_flush": begin t_power_fail_flush = new(env); return t_power_fail_flush; end
-    "sr2_power_fail_under_writes": begin t_sr2_power_fail_under_writes = new(env); return t_sr2_power_fail_under_writes; end
-    "reset_mid_flush": begin t_reset_mid_flush = new(env); return t_reset_mid_flush; end
-    "flush_target": begin t_flush_target = new(env); return t_flush_target; end
-    "dr14_flush_packed": begin t_dr14_flush_packed = new(env); return t_dr14_flush_packed; end
-    "window_ack_latency": begin t_window_ack_latency = new(env); return t_window_ack_latency; end
-    "event_pulse": begin t_event_pulse = new(env); return t_event_pulse; end
-    "event_merge": begin t_event_merge = new(env); return t_event_merge; end
-    "dr15_cq_zeroing": begin t_dr15_cq_zeroing = new(env); return t_dr15_cq_zeroing; end
-    "dr10_fill_error_window": begin t_dr10_fill_error_window = new(env); return t_dr10_fill_error_window; end
-    "window_rules": begin t_window_rules = new(env); return t_window_rules; end
-    "cq_hit_rate": begin t_cq_hit_rate = new(env); return t_cq_hit_rate; end
-    "cq_hit_rate_short": begin t_cq_hit_rate_short = new(env); return t_cq_hit_rate_short; end
-    "err_single_bit": begin t_err_single_bit = new(env); return t_err_single_bit; end
-    "err_double_bit": begin t_err_double_bit = new(env); return t_err_double_bit; end
-    "err_tag_parity": begin t_err_tag_parity = new(env); return t_err_tag_parity; end
-    "err_mem_resp": begin t_err_mem_resp = new(env); return t_err_mem_resp; end
-    "dr09_poison_maint": begin t_dr09_poison_maint = new(env); return t_dr09_poison_maint; end
-    "regs_access": begin t_regs_access = new(env); return t_regs_access; end
-    "bankmap_reject": begin t_bankmap_reject = new(env); return t_bankmap_reject; end
-    "dr11_bankmap_mid_burst": begin t_dr11_bankmap_mid_burst = new(env); return t_dr11_bankmap_mid_burst; end
-    "hash_placement": begin t_hash_placement = new(env); return t_hash_placement; end
+    "partition_ways": begin
+      t_partition_ways = new(env);
+      return t_partition_ways;
+    end
+    "way_mask_shrink": begin
+      t_way_mask_shrink = new(env);
+      return t_way_mask_shrink;
+    end
+    "dr06_small_caps": begin
+      t_dr06_small_caps = new(env);
+      return t_dr06_small_caps;
+    end
+    "cap_reject": begin
+      t_cap_reject = new(env);
+      return t_cap_reject;
+    end
+    "high_watermark": begin
+      t_high_watermark = new(env);
+      return t_high_watermark;
+    end
+    "flush_all_dirty": begin
+      t_flush_all_dirty = new(env);
+      return t_flush_all_dirty;
+    end
+    "dr07_flush_at_cap": begin
+      t_dr07_flush_at_cap = new(env);
+      return t_dr07_flush_at_cap;
+    end
+    "dr08_flush_partial_misses": begin
+      t_dr08_flush_partial_misses = new(env);
+      return t_dr08_flush_partial_misses;
+    end
+    "dr08_flush_with_writes": begin
+      t_dr08_flush_with_writes = new(env);
+      return t_dr08_flush_with_writes;
+    end
+    "sr1_flush_done_pending_write": begin
+      t_sr1_flush_done_pending_write = new(env);
+      return t_sr1_flush_done_pending_write;
+    end
+    "sr4_flush_inflight_dirty": begin
+      t_sr4_flush_inflight_dirty = new(env);
+      return t_sr4_flush_inflight_dirty;
+    end
+    "sr5_clean_inv_outstanding_miss": begin
+      t_sr5_clean_inv_outstanding_miss = new(env);
+      return t_sr5_clean_inv_outstanding_miss;
+    end
+    "maint_scopes": begin
+      t_maint_scopes = new(env);
+      return t_maint_scopes;
+    end
+    "power_fail_flush": begin
+      t_power_fail_flush = new(env);
+      return t_power_fail_flush;
+    end
+    "sr2_power_fail_under_writes": begin
+      t_sr2_power_fail_under_writes = new(env);
+      return t_sr2_power_fail_under_writes;
+    end
+    "reset_mid_flush": begin
+      t_reset_mid_flush = new(env);
+      return t_reset_mid_flush;
+    end
+    "flush_target": begin
+      t_flush_target = new(env);
+      return t_flush_target;
+    end
+    "dr14_flush_packed": begin
+      t_dr14_flush_packed = new(env);
+      return t_dr14_flush_packed;
+    end
+    "window_ack_latency": begin
+      t_window_ack_latency = new(env);
+      return t_window_ack_latency;
+    end
+    "event_pulse": begin
+      t_event_pulse = new(env);
+      return t_event_pulse;
+    end
+    "event_merge": begin
+      t_event_merge = new(env);
+      return t_event_merge;
+    end
+    "dr15_cq_zeroing": begin
+      t_dr15_cq_zeroing = new(env);
+      return t_dr15_cq_zeroing;
+    end
+    "dr10_fill_error_window": begin
+      t_dr10_fill_error_window = new(env);
+      return t_dr10_fill_error_window;
+    end
+    "window_rules": begin
+      t_window_rules = new(env);
+      return t_window_rules;
+    end
+    "cq_hit_rate": begin
+      t_cq_hit_rate = new(env);
+      return t_cq_hit_rate;
+    end
+    "cq_hit_rate_short": begin
+      t_cq_hit_rate_short = new(env);
+      return t_cq_hit_rate_short;
+    end
+    "err_single_bit": begin
+      t_err_single_bit = new(env);
+      return t_err_single_bit;
+    end
+    "err_double_bit": begin
+      t_err_double_bit = new(env);
+      return t_err_double_bit;
+    end
+    "err_tag_parity": begin
+      t_err_tag_parity = new(env);
+      return t_err_tag_parity;
+    end
+    "err_mem_resp": begin
+      t_err_mem_resp = new(env);
+      return t_err_mem_resp;
+    end
+    "dr09_poison_maint": begin
+      t_dr09_poison_maint = new(env);
+      return t_dr09_poison_maint;
+    end
+    "regs_access": begin
+      t_regs_access = new(env);
+      return t_regs_access;
+    end
+    "bankmap_reject": begin
+      t_bankmap_reject = new(env);
+      return t_bankmap_reject;
+    end
+    "dr11_bankmap_mid_burst": begin
+      t_dr11_bankmap_mid_burst = new(env);
+      return t_dr11_bankmap_mid_burst;
+    end
+    "hash_placement": begin
+      t_hash_placement = new(env);
+      return t_hash_placement;
+    end
     default: return null;
   endcase
 endfunction

@@ -79,8 +79,13 @@ class hyd_test_window_ack_latency extends hyd_test_stash_base;
           b = t.t_b_valid - t.t_wlast;
           if (b > worst) worst = b;
           if (b > MaxWindowB) begin
-            tb_error($sformatf("window write (%s) on port %0d to slice %0d: B %0d cycles after WLAST",
-                               kind == 0 ? "full-line miss" : kind == 1 ? "hit" : "partial miss", p, s, b));
+            tb_error($sformatf(
+                     "window write (%s) on port %0d to slice %0d: B %0d cycles after WLAST",
+                     kind == 0 ? "full-line miss" : kind == 1 ? "hit" : "partial miss",
+                     p,
+                     s,
+                     b
+                     ));
           end
         end
       end
@@ -90,8 +95,11 @@ class hyd_test_window_ack_latency extends hyd_test_stash_base;
     tb_measure("window_write_b", real'(worst), "cycles");
     tb_measure("window_ack_latency", real'(worst), "cycles");
     if (event_cycles[5].size() - n0 != 3 * NumReq * NumSlices) begin
-      tb_error($sformatf("%0d pulses of event 5 for %0d untagged window writes", event_cycles[5].size() - n0,
-                         3 * NumReq * NumSlices));
+      tb_error($sformatf(
+               "%0d pulses of event 5 for %0d untagged window writes",
+               event_cycles[5].size() - n0,
+               3 * NumReq * NumSlices
+               ));
     end
     finish_checks();
   endtask
@@ -119,7 +127,7 @@ class hyd_test_event_pulse extends hyd_test_stash_base;
         int unsigned n0;
         longint pulse;
         line_data_t expected;
-        a = window_line(CqBase, s, kind);
+        a  = window_line(CqBase, s, kind);
         n0 = event_cycles[5].size();
         if (kind == 0) begin
           w = wr_line(1 % NumReq, a, part_user(3));
@@ -134,7 +142,10 @@ class hyd_test_event_pulse extends hyd_test_stash_base;
         endcase
         wait_pulse(5, n0, 2000, pulse);
         if (pulse < 0) begin
-          tb_error($sformatf("no pulse of event 5 after an untagged window write (%s) to slice %0d", kinds[kind], s));
+          tb_error(
+              $sformatf(
+              "no pulse of event 5 after an untagged window write (%s) to slice %0d", kinds[kind], s
+              ));
           env.wait_txn(w);
           continue;
         end
@@ -143,18 +154,23 @@ class hyd_test_event_pulse extends hyd_test_stash_base;
         env.wait_txn(w);
         expected = line_image(a);
         if (r.t_ax <= pulse) tb_error("the polling read was accepted before the pulse");
-        expect_bytes(r, expected, $sformatf("read after the pulse (%s, slice %0d)", kinds[kind], s));
+        expect_bytes(r, expected, $sformatf("read after the pulse (%s, slice %0d)", kinds[kind], s
+                     ));
         env.wait_cycles(100);
         if (event_cycles[5].size() != n0 + 1) begin
-          tb_error($sformatf("%0d pulses for one window write (%s, slice %0d)", event_cycles[5].size() - n0,
-                             kinds[kind], s));
+          tb_error($sformatf(
+                   "%0d pulses for one window write (%s, slice %0d)",
+                   event_cycles[5].size() - n0,
+                   kinds[kind],
+                   s
+                   ));
         end
       end
     end
 
     // Tagged writes, whatever their tag, and writes outside the window give no pulse
     begin
-      hyd_axi_txn list[$];
+      hyd_axi_txn  list[$];
       int unsigned n0;
       n0 = event_cycles[5].size();
       for (int s = 0; s < NumSlices; s++) begin
@@ -165,9 +181,12 @@ class hyd_test_event_pulse extends hyd_test_stash_base;
       wait_all(list);
       quiesce();
       env.wait_cycles(200);
-      if (event_cycles[5].size() != n0) tb_error($sformatf("%0d pulses from tagged or outside writes", event_cycles[5].size() - n0));
+      if (event_cycles[5].size() != n0)
+        tb_error($sformatf("%0d pulses from tagged or outside writes", event_cycles[5].size() - n0
+                 ));
     end
-    if (pulses_except(5) != 0) tb_error($sformatf("%0d pulses on events other than 5", pulses_except(5)));
+    if (pulses_except(5) != 0)
+      tb_error($sformatf("%0d pulses on events other than 5", pulses_except(5)));
     finish_checks();
   endtask
 endclass
@@ -215,7 +234,8 @@ class hyd_test_event_merge extends hyd_test_stash_base;
       trials++;
       if (got == 1) merged++;
       if (got < 1 || got > 2) tb_error($sformatf("%0d pulses for two window writes", got));
-      if (got == 2 && event_cycles[9][n0] == event_cycles[9][n0+1]) tb_error("two pulses recorded in one cycle");
+      if (got == 2 && event_cycles[9][n0] == event_cycles[9][n0+1])
+        tb_error("two pulses recorded in one cycle");
       list.delete();
       list.push_back(rd_line(2 % NumReq, a));
       list.push_back(rd_line(2 % NumReq, b));
@@ -224,11 +244,11 @@ class hyd_test_event_merge extends hyd_test_stash_base;
 
     // A two-line burst over two slices gives one or two pulses
     for (int t = 0; t < 4; t++) begin
-      hyd_axi_txn w;
+      hyd_axi_txn  w;
       int unsigned n0;
       int unsigned got;
       n0 = event_cycles[9].size();
-      w = new();
+      w  = new();
       w.make_line(1, base + 40'h800 + addr_t'(128 * t), 2);
       env.req[0].push(w);
       pm.access(0, w.addr, 0, 1);
@@ -262,7 +282,8 @@ class hyd_test_dr15_cq_zeroing extends hyd_test_stash_base;
     set_window(0, CqBase, 12, 3, 0);
 
     // Zeroing with full lines installs the queue in the stash ways without a fill
-    for (int i = 0; i < 64; i++) list.push_back(wr_line(i % NumReq, CqBase + addr_t'(64 * i), part_user(3), 1));
+    for (int i = 0; i < 64; i++)
+      list.push_back(wr_line(i % NumReq, CqBase + addr_t'(64 * i), part_user(3), 1));
     wait_all(list);
     list.delete();
     quiesce();
@@ -277,9 +298,9 @@ class hyd_test_dr15_cq_zeroing extends hyd_test_stash_base;
       longint pulse;
       int unsigned n0;
       addr_t a;
-      a = CqBase + addr_t'(16 * k);
+      a  = CqBase + addr_t'(16 * k);
       n0 = event_cycles[0].size();
-      w = wr_bytes(0, a, 16, 0, 0);
+      w  = wr_bytes(0, a, 16, 0, 0);
       wait_pulse(0, n0, 2000, pulse);
       if (pulse < 0) begin
         tb_error($sformatf("no event for completion %0d", k));
@@ -301,8 +322,10 @@ class hyd_test_dr15_cq_zeroing extends hyd_test_stash_base;
     rd(OffCntReadHit + CntStride * 3, hits);
     rd(OffCntReadMiss + CntStride * 3, misses);
     tb_measure("cq_zeroed_read_hits", real'(hits), "reads");
-    if (hits != 256 || misses != 0) tb_error($sformatf("polls counted %0d hits and %0d misses, 256 hits expected", hits, misses));
-    if (polled_hits != 256) tb_error($sformatf("%0d of 256 polls hit by their memory traffic", polled_hits));
+    if (hits != 256 || misses != 0)
+      tb_error($sformatf("polls counted %0d hits and %0d misses, 256 hits expected", hits, misses));
+    if (polled_hits != 256)
+      tb_error($sformatf("%0d of 256 polls hit by their memory traffic", polled_hits));
     check_caps("after the completions", 1, 4);
     finish_checks();
   endtask
@@ -338,18 +361,24 @@ class hyd_test_dr10_fill_error_window extends hyd_test_stash_base;
       env.dram.partial_strobe_ok[l] = 1;
       watch_line_b(l);
       n0 = event_cycles[7].size();
-      w = wr_bytes(0, a + 16, 16, 0, 0);
+      w  = wr_bytes(0, a + 16, 16, 0, 0);
       env.wait_txn(w);
       merged = merge_write(env.model.baseline(l), w);
       wait_pulse(7, n0, 3000, pulse);
       quiesce();
-      if (pulse < 0) tb_error($sformatf("no event after the fill error of a window write in slice %0d", s));
-      else if (watch_b_cycle[l] < 0) tb_error($sformatf("no memory write of the bytes of a failed fill in slice %0d", s));
+      if (pulse < 0)
+        tb_error($sformatf("no event after the fill error of a window write in slice %0d", s));
+      else if (watch_b_cycle[l] < 0)
+        tb_error($sformatf("no memory write of the bytes of a failed fill in slice %0d", s));
       else if (pulse <= watch_b_cycle[l]) begin
-        tb_error($sformatf("event in cycle %0d, before the B of the partial-strobe write in cycle %0d", pulse,
-                           watch_b_cycle[l]));
+        tb_error($sformatf(
+                 "event in cycle %0d, before the B of the partial-strobe write in cycle %0d",
+                 pulse,
+                 watch_b_cycle[l]
+                 ));
       end
-      if (env.dram.read_line(l) != merged) tb_error($sformatf("memory lacks the written bytes of %010h after a failed fill", a));
+      if (env.dram.read_line(l) != merged)
+        tb_error($sformatf("memory lacks the written bytes of %010h after a failed fill", a));
       rd(OffErrStatus, v);
       if (!v[3]) tb_error("ERR_STATUS.FILL not set after a failed fill");
       expect_reg(OffErrCount + 4 * 3, s + 1, '1, "ERR_COUNT of fills:");
@@ -412,8 +441,11 @@ class hyd_test_window_rules extends hyd_test_stash_base;
     env.wait_cycles(100);
     check_caps("windows and default partitions", 1, 8);
     if (event_cycles[1].size() != 1 || event_cycles[2].size() != 1) begin
-      tb_error($sformatf("events 1 and 2 pulsed %0d and %0d times, once each expected", event_cycles[1].size(),
-                         event_cycles[2].size()));
+      tb_error($sformatf(
+               "events 1 and 2 pulsed %0d and %0d times, once each expected",
+               event_cycles[1].size(),
+               event_cycles[2].size()
+               ));
     end
 
     // Sizes outside 6 to 20 and unaligned bases are refused
@@ -422,7 +454,8 @@ class hyd_test_window_rules extends hyd_test_stash_base;
     wr(OffCqwinCtrl + WinStride * 2, (ctrl & ~32'h1f00) | (21 << 8), 1);
     expect_reg(OffCqwinCtrl + WinStride * 2, ctrl, '1, "CQWIN_CTRL after refused sizes:");
     wr(OffCqwinBaseLo + WinStride * 2, {base[31:12] + 20'h1, 12'h0}, 1);
-    expect_reg(OffCqwinBaseLo + WinStride * 2, {base[31:6], 6'b0}, '1, "CQWIN_BASE_LO after a refused base:");
+    expect_reg(OffCqwinBaseLo + WinStride * 2, {base[31:6], 6'b0}, '1,
+               "CQWIN_BASE_LO after a refused base:");
     wr(OffCqwinBaseLo + WinStride * 3, 32'h0000_0040);
     wr(OffCqwinCtrl + WinStride * 3, (12 << 8) | 1, 1);
     wr(OffCqwinCtrl + WinStride * 3, (6 << 8) | 1);
@@ -434,16 +467,17 @@ class hyd_test_window_rules extends hyd_test_stash_base;
     wr(OffCqwinCtrl + WinStride * 1, {3'b0, 5'd1, 4'b0, 4'd6, 3'b0, 5'd12, 8'h0});
     pm.win_en[1] = 0;
     begin
-      hyd_axi_txn w;
+      hyd_axi_txn  w;
       int unsigned n1;
       int unsigned n2;
       n1 = event_cycles[1].size();
       n2 = event_cycles[2].size();
-      w = wr_bytes(0, base + 40'h1100, 8);
+      w  = wr_bytes(0, base + 40'h1100, 8);
       env.wait_txn(w);
       env.wait_cycles(100);
       if (event_cycles[1].size() != n1) tb_error("a disabled window pulsed its event");
-      if (event_cycles[2].size() != n2 + 1) tb_error("window 2 did not take the line of the disabled window 1");
+      if (event_cycles[2].size() != n2 + 1)
+        tb_error("window 2 did not take the line of the disabled window 1");
     end
     quiesce();
     check_caps("after disabling window 1", 1, 8);
@@ -479,7 +513,7 @@ class hyd_test_cq_hit_rate extends hyd_test_stash_base;
             t.make_line(dir, a, 1);
             if ((a & 40'hfc0) != 40'hfc0 && chance(30)) t.len = 3;
             t.user = users[$urandom_range(2, 0)];
-            t.id = 8'($urandom_range(7, 0));
+            t.id   = 8'($urandom_range(7, 0));
             if (dir) t.fill_write_data(100);
             env.req[p].push(t);
           end
@@ -522,7 +556,7 @@ class hyd_test_cq_hit_rate extends hyd_test_stash_base;
     // Firmware zeroes every queue with full-line writes
     for (int q = 0; q < int'(queues); q++) begin
       for (int i = 0; i < 64; i++) begin
-        while (env.req[i % 2].aw_q.size() > 8) env.wait_cycles(1);
+        while (env.req[i%2].aw_q.size() > 8) env.wait_cycles(1);
         void'(wr_line(i % 2, CqBase + addr_t'(q * 4096 + 64 * i), part_user(3), 1));
       end
     end
@@ -560,7 +594,7 @@ class hyd_test_cq_hit_rate extends hyd_test_stash_base;
       for (int q = 0; q < int'(queues); q++) begin
         if (state[q] == 1) begin
           if (event_cycles[q].size() > pulses_before[q]) begin
-            rd_q[q] = rd_bytes(1, wr_q[q].addr, 4, 0, 0);
+            rd_q[q]  = rd_bytes(1, wr_q[q].addr, 4, 0, 0);
             state[q] = 2;
           end else if (tb_cycle - issued_at[q] > 3000) begin
             tb_error($sformatf("no event %0d for the completion at %010h", q, wr_q[q].addr));
@@ -573,8 +607,13 @@ class hyd_test_cq_hit_rate extends hyd_test_stash_base;
           rd_q[q].beat_lanes(0, lo, hi);
           for (int unsigned b = lo; b <= hi; b++) begin
             if (rd_q[q].rdata_seen[0][b*8+:8] != wr_q[q].wdata[0][b*8+:8]) begin
-              tb_error($sformatf("poll of %010h after its event returned %02h for byte %0d, written %02h",
-                                 wr_q[q].addr, rd_q[q].rdata_seen[0][b*8+:8], b, wr_q[q].wdata[0][b*8+:8]));
+              tb_error($sformatf(
+                       "poll of %010h after its event returned %02h for byte %0d, written %02h",
+                       wr_q[q].addr,
+                       rd_q[q].rdata_seen[0][b*8+:8],
+                       b,
+                       wr_q[q].wdata[0][b*8+:8]
+                       ));
               break;
             end
           end
@@ -596,10 +635,17 @@ class hyd_test_cq_hit_rate extends hyd_test_stash_base;
     tb_measure("cq_read_hit_rate", rate, "percent");
     tb_measure("cq_hit_rate_by_fill", 100.0 * fill_hits / completions, "percent");
     tb_measure("cq_completion_cycles", real'(tb_cycle - t0), "cycles");
-    tb_info($sformatf("%0d completions, %0d read hits and %0d misses counted, %0d lost", completions, hits,
-                      misses, lost));
-    if (hits + misses < completions - lost) tb_error($sformatf("only %0d polls counted for %0d completions", hits + misses, completions));
-    if (rate < 99.5) tb_error($sformatf("completion-queue hit rate %0.2f%%, the target is 99.5%%", rate));
+    tb_info($sformatf(
+            "%0d completions, %0d read hits and %0d misses counted, %0d lost",
+            completions,
+            hits,
+            misses,
+            lost
+            ));
+    if (hits + misses < completions - lost)
+      tb_error($sformatf("only %0d polls counted for %0d completions", hits + misses, completions));
+    if (rate < 99.5)
+      tb_error($sformatf("completion-queue hit rate %0.2f%%, the target is 99.5%%", rate));
     check_caps("after the completions", 0, 4);
     finish_checks();
   endtask

@@ -185,7 +185,9 @@ class hyd_test_load_80 extends hyd_test_base;
     end
 
     start = tb_cycle;
+    hyd_perf_probe_pkg::window_start();
     offer(phase_a_cycles, 10, 10);
+    tb_measure("bank_utilization_max", hyd_perf_probe_pkg::bank_utilization_max(), "");
     env.wait_ports_idle();
     for (int p = 0; p < NumReq; p++) begin
       tb_measure($sformatf("load_read_lines_per_cycle_port%0d", p),
