@@ -2,15 +2,15 @@ Hydroid LLC architecture
 ========================
 
 Hydroid is a write-back last-level cache built from identical slices. A
-requester port hashes each address to a slice and a set, the request crossbar
-carries the line request to that slice, and one of the slice's two bank
-pipelines decides in a fixed number of cycles whether it hits, merges into a
-miss already in flight, allocates a new miss, or stays in its buffer to try
-again. Misses live in MSHRs until the memory port returns the line, and a fill
-pass then picks a victim and installs the line. Dirty lines leave through a
-write-back buffer and a memory port that remembers their address until the
-memory's B arrives. The whole block runs on one 400 MHz clock with one
-active-low asynchronous reset.
+requester port splits each burst into line requests, hashes each line to a
+slice and a set, and sends it over the request crossbar to that slice. A slice
+has two banks, and the pipeline of a bank decides in its second stage (S1)
+whether a request hits, merges into a miss already in flight, allocates a new
+miss or waits in its request buffer. Misses live in MSHRs until the memory
+port returns the line, and a fill pass then picks a victim and installs the
+line. Dirty lines leave through a write-back buffer and a memory port that
+keeps their addresses until B. The whole block runs on one 400 MHz clock with
+one active-low asynchronous reset.
 
 This document explains how the block is built. What is seen at the ports and
 registers is defined in the Hydroid LLC interface specification, which wins
@@ -21,18 +21,20 @@ Block diagram
 
 ::
 
-      requester ports (AXI4 slave, 256 bit)                  APB4
-    +--------+ +--------+ +--------+ +--------+         +-----------+
-    | port 0 | | port 1 | | port 2 | | port 3 |         | registers |--> irq_o
-    +--------+ +--------+ +--------+ +--------+         +-----------+    flush_done_o
-        |  hash, burst split, window match, reorder buffer     |
-        |  line requests on credits, read beats, acks          | configuration,
-    +----------------------------------------------------+     | counters, errors
-    |  request crossbar         response return          |     |
-    +----------------------------------------------------+     |
-        |           |           |           |                  |
-    +--------+  +--------+  +--------+  +--------+             |
-    |slice 0 |  |slice 1 |  |slice 2 |  |slice 3 |-------------+
+      requester ports (AXI4 slave, 256 bit)                 APB4
+    +--------+  +--------+  +--------+  +--------+     +-----------+
+    | port 0 |  | port 1 |  | port 2 |  | port 3 |     | registers |--> irq_o
+    +--------+  +--------+  +--------+  +--------+     +-----------+--> flush_done_o
+    AR split, hash, windows, reorder buffer, R               |
+    W collect, write tracking, B                             | configuration,
+    one line request per cycle, sent on credits              | counts, errors
+        |           |           |           |                |
+    +----------------------------------------------+         |
+    | request crossbar         response return     |         |
+    +----------------------------------------------+         |
+        |           |           |           |                |
+    +--------+  +--------+  +--------+  +--------+           |
+    |slice 0 |  |slice 1 |  |slice 2 |  |slice 3 |-----------+
     +--------+  +--------+  +--------+  +--------+--> event_o (ORed)
         |           |           |           |
     +--------+  +--------+  +--------+  +--------+
@@ -40,28 +42,35 @@ Block diagram
     +--------+  +--------+  +--------+  +--------+
       memory ports (AXI4 master, 256 bit)
 
-Inside a slice the two banks share the miss handling::
+In the edge build two slices share memory port 0. Inside a slice the two
+banks share the miss handling::
 
-     request buffers, 4 entries per port and bank
-          |                              |
-     bank 0 (even sets)             bank 1 (odd sets)
-     issue  <- fill passes, walker  issue  <- fill passes, walker
-     S0 tag and state read          S0
-     S1 parity, compare, CAMs       S1
-     S2 data read or write          S2
-     S3 SECDED                      S3
-     S4 response                    S4
-          \                              /
-      32 MSHRs   16-entry write-back buffer   walker, throttle, counters
-          |                              |
-       fill reads                   write-backs  -> memory port
+                   line requests from the crossbar
+                  |                               |
+     +------------v-------------+   +-------------v------------+
+     | bank 0 (even sets)       |   | bank 1 (odd sets)        |
+     | request buffers, 4/port  |   | request buffers, 4/port  |
+     | issue <- fill, walker    |   | issue <- fill, walker    |
+     | S0 tag, state, CAMs      |   | S0                       |
+     | S1 compare, outcome      |   | S1                       |
+     | S2 data read or write    |   | S2                       |
+     | S3 SECDED, merge, to WBB |   | S3                       |
+     | S4 response, merge write |   | S4                       |
+     +--------------------------+   +--------------------------+
+         |            |                  |              |
+     MSHR file (32) and line buffers   write-back buffer (16) and send queue
+     flush marks, events               walkers and dirty vectors
+     partition counters                maintenance controller
+     response and acknowledge queues   status and error events
+         |  fill reads                   |  write-backs
+         +----------------> memory port <+
 
 Builds
 ------
 
 One top, ``hyd_llc``, takes one configuration struct (``hyd_cfg_t``) and the
-AXI and APB request and response structs as type parameters. Two thin build
-tops fix the parameters.
+AXI and APB request and response structs as type parameters. Thin build tops
+fix the parameters.
 
 .. list-table::
    :header-rows: 1
@@ -85,60 +94,154 @@ tops fix the parameters.
 Both builds use 40-bit addresses, 256-bit data on every AXI port, 64-byte
 lines (two beats), 16 ways and 1,024 sets per slice, 16 partitions, 32 stash
 windows and 32 event outputs. Each slice has 32 MSHRs and a 16-entry
-write-back buffer, and each requester port has a 64-entry reorder buffer.
-Proofs and trial layouts use ``HydReducedCfg`` (64 sets, 4 ways, 8 MSHRs,
-4 write-back entries), which is the same RTL at a smaller size, never a
-second copy of the code.
+write-back buffer, each requester port has a 64-entry reorder buffer, and each
+memory port has a 64-entry write tracker. Proofs and trial layouts use
+``hyd_llc_reduced`` with ``HydReducedCfg`` (64 sets, 4 ways, 8 MSHRs,
+4 write-back entries, 16 reorder and 16 tracker entries), which is the same
+RTL at a smaller size.
 
 Units
 -----
 
+The table lists the modules in the order a request meets them, followed by
+the units beside the request path.
+
 .. list-table::
    :header-rows: 1
+   :widths: 22 30 48
 
-   * - Unit
-     - Module
+   * - Module
+     - File
      - Job
-   * - Requester port
-     - ``hyd_port``
-     - AXI4 slave. Registers AR and AW, cuts WRAP bursts at the wrap point,
-       splits bursts into line requests, hashes the line address, matches the
-       32 windows, reserves reorder-buffer entries for reads, collects W beats
-       per line, and sends B and R.
-   * - Request crossbar
-     - ``hyd_xbar``
-     - Carries line requests from the ports to the request buffers of each
-       slice bank, one register stage, and returns the buffer credits.
-   * - Response return
-     - ``hyd_rsp_return``
-     - Gives each port one read beat per cycle from one slice by age-bounded
-       round robin, with both beats of a line back to back, and carries write
-       acknowledges on one lane per slice.
-   * - Slice
-     - ``hyd_slice``
-     - Two banks of issue, tag pipeline and data array. MSHRs, write-back
-       buffer, walker, dirty throttle, stash accounting and events.
-   * - Memory port
-     - ``hyd_mem_port``
-     - AXI4 master. Issues fill reads and write-backs as 64-byte bursts,
-       tracks writes until B, and holds a fill read behind a write of the
-       same line.
-   * - Registers
-     - ``hyd_regs``
-     - APB4 slave. Holds the configuration, sums the slices' counters, logs
-       errors, runs the bank map drain and drives ``irq_o`` and
-       ``flush_done_o``.
+   * - ``hyd_llc``
+     - ``rtl/top/hyd_llc.sv``
+     - Top. Synchronizes the reset release and the power-fail input, opens
+       the requester ports after initialization, ORs the slices' events and
+       gathers the idle signal.
+   * - ``hyd_port``
+     - ``rtl/port/hyd_port.sv``
+     - Requester port. Keeps a credit counter per slice bank and sends one
+       line request per cycle, reads and writes taking turns.
+   * - ``hyd_port_ar``
+     - ``rtl/port/hyd_port_ar.sv``
+     - AR register and read splitter. Cuts one line piece per cycle, takes
+       its reorder entry and parks the hashed request in the slot of its
+       slice bank.
+   * - ``hyd_port_window``
+     - ``rtl/port/hyd_port_window.sv``
+     - Matches a real line address against the 32 windows and picks the
+       partition, stash flag and event.
+   * - ``hyd_port_wr``
+     - ``rtl/port/hyd_port_wr.sv``
+     - AW register and W collector. Merges the beats of each line piece into
+       a line with a byte mask and registers one write request.
+   * - ``hyd_xbar``
+     - ``rtl/xbar/hyd_xbar.sv``
+     - Request crossbar. Registers each port's request toward its slice and
+       returns the slices' credits.
+   * - ``hyd_slice``
+     - ``rtl/slice/hyd_slice.sv``
+     - Slice. Two banks with shared MSHRs, write-back buffer, walkers,
+       counters and events. Its types are in ``hyd_slice_pkg``.
+   * - ``hyd_bank_issue``
+     - ``rtl/slice/hyd_bank_issue.sv``
+     - Request buffers and issue stage of one bank, with the set hazard, RAM
+       reservations and response credits.
+   * - ``hyd_tag_pipe``
+     - ``rtl/slice/hyd_tag_pipe.sv``
+     - S0 and S1 of one bank. Tag and state read, CAM lookups, parity,
+       compare, outcome, dirty decision, tag and state writes at S2.
+   * - ``hyd_tag_arrays``
+     - ``rtl/slice/hyd_tag_arrays.sv``
+     - Tag RAM and line-state array of one bank.
+   * - ``hyd_fill_victim``
+     - ``rtl/slice/hyd_fill_victim.sv``
+     - Install decision of a fill pass. Allowed ways, dirty or written
+       through, and the victim.
+   * - ``hyd_way_alloc``
+     - ``rtl/slice/hyd_way_alloc.sv``
+     - Ways a fill may use, from the owner's way and stash masks.
+   * - ``hyd_victim_sel``
+     - ``rtl/slice/hyd_victim_sel.sv``
+     - 2-bit SRRIP victim among the allowed ways.
+   * - ``hyd_data_pipe``
+     - ``rtl/slice/hyd_data_pipe.sv``
+     - S2 to S4 of one bank. Data read or write, SECDED, merge, lines to the
+       write-back buffer, read responses and window events.
+   * - ``hyd_data_array``
+     - ``rtl/common/hyd_data_array.sv``
+     - Data array of one bank with the SECDED encoders and decoders, poison
+       and error injection.
+   * - ``hyd_mshr_file``
+     - ``rtl/slice/hyd_mshr_file.sv``
+     - 32 MSHRs. CAM, allocation and merge, fill reads, copies from the
+       write-back buffer, fill passes and responses from the line buffers.
+   * - ``hyd_mshr_line_buf``
+     - ``rtl/slice/hyd_mshr_line_buf.sv``
+     - Line-buffer RAMs of the MSHRs.
+   * - ``hyd_wbb``
+     - ``rtl/slice/hyd_wbb.sv``
+     - Write-back buffer. CAM, copies, reservations, data RAMs and the send
+       queue toward the memory port.
+   * - ``hyd_mem_port``
+     - ``rtl/mem/hyd_mem_port.sv``
+     - Memory port. Write-back intake, AW and W queues, write tracker, B
+       order, R routing.
+   * - ``hyd_mem_fill_issue``
+     - ``rtl/mem/hyd_mem_fill_issue.sv``
+     - Fill intake, tracker compare, held fills and the AR register.
+   * - ``hyd_mem_err_queue``
+     - ``rtl/mem/hyd_mem_err_queue.sv``
+     - Queues of R and B error events toward the registers.
+   * - ``hyd_slice_rsp``
+     - ``rtl/slice/hyd_slice_rsp.sv``
+     - Read response and write acknowledge queues of a slice.
+   * - ``hyd_rsp_return``
+     - ``rtl/xbar/hyd_rsp_return.sv``
+     - Response return. One read beat per port and cycle, acknowledges on
+       one lane per slice.
+   * - ``hyd_port_rob``
+     - ``rtl/port/hyd_port_rob.sv``
+     - Reorder buffer and R channel.
+   * - ``hyd_port_bresp``
+     - ``rtl/port/hyd_port_bresp.sv``
+     - Write tracking entries and the B channel.
+   * - ``hyd_flush_marks``
+     - ``rtl/slice/hyd_flush_marks.sv``
+     - Slice-side record of each MSHR for maintenance marks, retirement and
+       window events.
+   * - ``hyd_walker``
+     - ``rtl/slice/hyd_walker.sv``
+     - One walker per bank. Initialization, maintenance passes and the
+       background cleaner.
+   * - ``hyd_dirty_vec``
+     - ``rtl/slice/hyd_dirty_vec.sv``
+     - Per-set dirty marks of one bank and the find-next search.
+   * - ``hyd_maint_ctrl``
+     - ``rtl/slice/hyd_maint_ctrl.sv``
+     - Maintenance sequencer of a slice. Write-through, marks, drain, walk,
+       retirement, B and done.
+   * - ``hyd_part_counters``
+     - ``rtl/slice/hyd_part_counters.sv``
+     - Per-partition line counts of a slice, dirty and stash grants against
+       the shares.
+   * - ``hyd_slice_event``
+     - ``rtl/slice/hyd_slice_event.sv``
+     - Window events of a slice and the count of lines queued for memory.
+   * - ``hyd_slice_count``
+     - ``rtl/slice/hyd_slice_count.sv``
+     - Status toward the registers. Hit and miss pulses, error events,
+       maintenance levels.
+   * - ``hyd_regs``
+     - ``rtl/regs/hyd_regs.sv``
+     - APB4 slave with ``hyd_regs_parts``, ``hyd_regs_windows``,
+       ``hyd_regs_maint``, ``hyd_regs_errors`` and ``hyd_regs_counters``.
+       Configuration, bank map drain, cap check, counters, error log and
+       interrupt.
    * - Common
-     - ``rtl/common``
-     - Shared package, RAM wrappers and macro models, FIFO, age-bounded
-       round-robin arbiter, synchronizers and the SECDED encoder and decoder.
-
-The top synchronizes the release of ``rst_ni`` and the power-fail input, ORs
-the slices' event outputs, and opens the requester ports (AWREADY and
-ARREADY) one cycle after every slice has finished initialization and while
-the registers do not hold requests for a bank map change. The idle signal that
-the bank map drain waits for is the AND of the idle outputs of every port, the
-crossbar, the response return, every slice and every memory port.
+     - ``rtl/common/``
+     - Packages, RAM wrappers and macro models, FIFO, age-bounded
+       round-robin arbiter, synchronizers, SECDED encoder and decoder.
 
 Address hash
 ------------
@@ -168,65 +271,98 @@ offset, color set bits above it, and the tag.
      - 39:18
      - 39:17
 
-The bank map names up to four address bits at positions 12 to 39. Their
-values flip bits 11:6 through a fixed fold matrix (the interface specification
-gives it with an example), so the DRAM bank bits spread lines over slices and
-low sets while the color bits pass through unchanged. Because the fold only
-reads bits at or above 12 and only writes bits below 12, applying it twice
-gives the address back. The port applies ``line_hash`` from the package, and
-the slice applies the same function to rebuild the real address of a
-write-back or a fill read from its slice, set and tag.
+Set bit 0 selects the bank. The bank map names up to four address bits at
+positions 12 to 39. Their values flip bits 11:6 through a fixed fold matrix
+(the interface specification gives it with an example), so the DRAM bank bits
+spread lines over slices and low sets while the color bits pass through
+unchanged. Because the fold only reads bits at or above 12 and only writes
+bits below 12, applying it twice gives the address back.
+
+The ports hash with ``line_hash`` from ``hyd_pkg``. Inside the slice every
+line is kept hashed, and ``line_unhash`` rebuilds the real address for fill
+reads, for the range scope of maintenance and for error logs. The
+write-back buffer stores the fold of each line as it is written, so the real
+address of a write-back needs no bank map logic on its way to memory. The map
+changes only while the cache is empty, so the stored fold cannot go stale.
 
 A bank map write is committed only on an empty cache. The registers raise
-``hold_requests``, which drops AWREADY and ARREADY on every requester port
-while W, R and B keep flowing. Once the idle signal has been high for two
-cycles in a row, the map is committed if every slice reports no valid line,
-and otherwise the write is answered with PSLVERR and the map is kept. Only
-then is PREADY raised and the hold released.
+``hold_requests``, which the top registers into the ports' accept input, so
+AWREADY and ARREADY drop while W, R and B keep flowing. After three settling
+cycles the registers wait until the idle signal has been high for two cycles
+in a row. The map is then committed if every slice reports no valid line, and
+otherwise the write answers PSLVERR and the map is kept. The hold falls in the
+response cycle, after the ports already see the new map.
 
 Requester ports
 ---------------
 
-The AR and AW channels are registered in the first port stage. In the second
-stage a WRAP burst is cut at its wrap point into two INCR pieces and every
-burst is split into line requests, one per 64-byte piece of a line that it
-touches. A WRAP that starts in the middle of a line therefore gives that line
-two requests, one at the start and one at the end of the burst, which keeps
-the reorder buffer from waiting on itself. The same stage hashes the line,
-matches the windows (a 32-entry compare in its own stage) and reserves a
-reorder-buffer entry for each read line. ARREADY falls when the buffer is
-full.
+Reads
+~~~~~
 
-A line request leaves the port only with a credit for the request buffer of
-its slice bank, so a port is never stalled behind another slice's full
-buffer. The read splitter and the write collector share the port's one line
-request per cycle by age-bounded round robin.
+The AR register doubles as the state of the read splitter. Each cycle the
+splitter cuts the next line piece off the burst, takes a free reorder entry
+for it, hashes the line, matches the windows and writes the request into one
+of eight slots (four in the edge build), one per slice bank. The oldest slot
+whose bank has a credit is offered to the port output, so a piece waiting for
+a full request buffer holds up only later pieces to that same buffer. ARREADY
+is high when the splitter is free, or about to send the last piece of its
+burst, and a reorder entry is free.
 
-The reorder buffer keeps same-ID order across slices. An entry may start on
-the R channel once its first beat has arrived and every older entry with the
-same ARID has drained, because the slice always returns a line's two beats in
-consecutive cycles. Entries of different ARIDs may take turns at line
-boundaries, chosen by age among the eligible entries, so a hit never waits
-behind another ID's missing line. The beats of one line piece are never split.
-A beat whose entry is eligible bypasses the buffer RAM to the R register,
-which is what makes the 10-cycle hit.
+A WRAP burst that covers several lines wraps at a line boundary, so a burst
+that starts in mid-line gives that line two pieces, the first and the last.
+A FIXED burst and a WRAP burst within one line are one piece each.
 
-Writes gather their W beats per line into a 512-bit line and a 64-bit byte
-mask, and each line goes to its slice once the burst leaves the line. B is
-sent after every line of the burst has been acknowledged by its slice, in AW
-order for each AWID.
+Every read line piece owns a reorder entry from its request until its beats
+have left on R and both beats of its line have arrived. Line data goes into a
+1R1W RAM of two beats per entry. Flops hold the description of each piece,
+its arrival and error bits and a link to the next entry with the same ARID.
+An entry becomes ready when its first needed beat has arrived and its same-ID
+predecessor has drained. Ready entries wait in a queue in the order they
+became ready, and one engine streams the head entry to its end, so the beats
+of one piece are never split. A beat for the started entry bypasses the RAM
+in the cycle it arrives, and at a hand-over the first beat of the next head is
+read ahead, so R does not idle between pieces. R leaves from a four-beat
+queue.
+
+Writes
+~~~~~~
+
+An accepted AW takes one of 32 write tracking entries and then owns the W
+channel until its last beat. The collector merges the beats into a 512-bit
+line and a 64-bit byte mask (from WSTRB and the narrow lane) and registers
+the line as a write request when the burst leaves the line or ends. The window
+match runs on the collector's line address in parallel with the merge. A port
+has one write request register, so a write waiting for a credit stalls W but
+not the read side.
+
+Slice acknowledges arrive on one lane per slice, several in a cycle, and
+count down the lines in flight of their tracking entry. An entry whose last
+line has been sent and whose count is zero answers B once its same-ID
+predecessor has answered, so B keeps AW order per AWID.
+
+Line requests
+~~~~~~~~~~~~~
+
+The port output takes one line request per cycle from the read slots or the
+write register by age-bounded round robin, and only with a credit for the
+target slice bank. Each credit counter starts at the request buffer depth of
+four. The round-robin arbiter used here and in most other places takes any
+requester that has waited 16 cycles ahead of the rotation.
 
 Request crossbar and response return
 ------------------------------------
 
-Each bank of each slice has a request buffer of four entries per requester
-port, and each port holds a credit counter per slice bank. An entry stays in
-the buffer until the tag pipeline accepts it, and its credit returns then. The
-response return gives each port one beat per cycle from one slice by
-age-bounded round robin, and a granted slice sends both beats of a line back
-to back. Read data never waits for space at the port, because its
-reorder-buffer entry was reserved before the request left. Write acknowledges
-use a separate lane per slice and are never back-pressured.
+The crossbar registers each port's line request once and hands it to the
+slice named by the low bits of the hashed line. A port sends only with a
+credit, so the crossbar never stalls. A credit returns through one register
+when S1 accepts the request and frees its buffer entry.
+
+The response return gives each port one read beat per cycle from one slice by
+age-bounded round robin, and a granted slice keeps the grant for its second
+beat, so both beats of a line leave back to back. Beats and acknowledges
+reach the ports through one register. Acknowledges use one lane per slice and
+are never back-pressured. Read beats never wait for space at the port,
+because the reorder entry was reserved before the request left.
 
 Slice
 -----
@@ -234,232 +370,387 @@ Slice
 Banks and issue
 ~~~~~~~~~~~~~~~
 
-A slice has two banks, one for even and one for odd sets, each with its own
-request buffers, tag RAM, line-state array, data array and pipeline. A slice
-can therefore start one operation per bank per cycle. The banks share the
-MSHRs, the write-back buffer, the walker and the counters.
+A slice has two banks, bank 0 for even sets and bank 1 for odd sets. Each
+bank has its own request buffers, issue stage, tag RAM, line-state array,
+data array and pipeline, so a slice can start one operation per bank per
+cycle. The banks share the MSHR file, the write-back buffer, the partition
+counters, the maintenance controller and the response queues.
 
-For each bank the issue stage picks one operation per cycle among the
-request-buffer entries, fill passes and the walker. The choice is round robin
-bounded by age, so a candidate that has waited 16 cycles is taken ahead of
-the rotation. A request arriving at an idle bank issues in the cycle it
-arrives. Initialization runs alone. The walker is guaranteed at least one
-cycle in four while a maintenance operation runs, or while a partition with a
-nonzero dirty count is at its cap, and a power-fail flush ranks directly
-below fill passes.
+Each requester port owns four request-buffer entries in each bank. A request
+takes the first free entry of its port and stays there until S1 accepts it.
+A request that S1 sends back keeps its entry and tries again later. An entry
+also records the older entries of its port that target the same line, and
+waits for them.
 
-A candidate is held back, and others may go, when:
+Each cycle the issue stage picks one operation among the buffer entries, the
+fill pass offered by the MSHR file and the walker, by age-bounded round
+robin. A request can issue in the cycle it arrives. A candidate is held back,
+and others may go, when:
 
-- an operation on the same set is still in the pipeline, until that
-  operation's last tag, state or data write,
-- it is a request-buffer entry and an older entry of the same port buffer
-  targets the same line,
-- it is a request-buffer entry waiting for an MSHR to free,
-- the bank's data array or tag RAM is reserved in a cycle it needs (each
-  operation type has a fixed reservation pattern),
-- it needs response space, acknowledge space or a write-back buffer entry
-  that is not free.
+- its set has an operation in S1 to S4 that has not yet made its last array
+  write (see the table below),
+- it is a buffer entry behind an older entry of its port to the same line,
+- it waits for a particular MSHR to free, or for any MSHR while none is free,
+- a RAM it needs is taken in that cycle by an operation already in flight,
+- its port has no response or acknowledge space,
+- it may put a line into the write-back buffer and no entry can be reserved,
+- it is a write while a FLUSH_ALL holds writes.
 
-Fill passes and the walker are never held by a request-buffer entry. This is
-what breaks the deadlock where a write waits for an MSHR whose own fill pass
-waits behind that write.
+Fill passes and the walker are never held by a request-buffer entry. This
+breaks the deadlock where a write waits for an MSHR whose own fill pass waits
+behind that write.
 
-Write-back buffer entries are shared between fill passes and the walker.
-During a software FLUSH_ALL the walker gets at least every second freed
-entry, and during a power-fail flush it has first claim on every freed entry,
-so continuing writes can't starve the flush.
-
-Tag pipeline
-~~~~~~~~~~~~
-
-S0 presents the set to the bank's tag RAM and line-state array and the line
-to the MSHR and write-back buffer CAMs. In S1 the tags are checked for parity
-and compared in all 16 ways, the CAM results arrive, and the operation is
-resolved exactly once.
+Each operation type uses the bank's RAMs in fixed stages.
 
 .. list-table::
    :header-rows: 1
 
-   * - S1 outcome
+   * - Operation
+     - Tag RAM
+     - Line state
+     - Data array
+     - Set busy until
+   * - read
+     - read S0
+     - read S0, write S2
+     - read S2
+     - S2
+   * - write of whole 64-bit words
+     - read S0
+     - read S0, write S2
+     - write S2
+     - S2
+   * - write with a partly written word
+     - read S0
+     - read S0, write S2
+     - read S2, write S4
+     - S4
+   * - fill pass
+     - read S0, write S2
+     - read S0, write S2
+     - read S2 (dirty victim), write S3
+     - S3
+   * - walker visit
+     - read S0
+     - read S0, write S2
+     - read S2 (dirty way)
+     - S3
+   * - initialization
+     - write S0
+     - write S0
+     - none
+     - S0
+
+The tag RAM and the data array have one port, and the line-state array has
+one read and one write port. No lookup therefore issues while a fill pass is
+in S2. Nothing that uses the data array at S2 issues while a fill pass is in
+S1 or a partial write is in S2, and no fill pass issues while a partial write
+is in S1. Initialization writes the line state at S0, so it waits while
+another operation is in S2.
+
+Fill passes, walker visits and writes that may be written through reserve a
+write-back buffer entry at issue. A write reserves one during a FLUSH_ALL,
+when its partition is at its cap, or when S1 has sent it back for lacking
+one. The entry is used or released at S3. Bank 1 gets an entry in the same
+cycle as bank 0 only when two are free. During a software FLUSH_ALL the
+walker takes at least every second freed entry, and after a power failure it
+has first claim on every freed entry, so continuing writes cannot starve the
+flush. The walker also gets one issue cycle in four while an operation runs
+or while a partition with dirty lines is at its cap, and after a power
+failure it ranks directly below fill passes.
+
+Tag pipeline
+~~~~~~~~~~~~
+
+S0 reads the tag RAM and the line state of the set and presents the line to
+the MSHR and write-back buffer CAMs, which take one lookup per bank per cycle
+and register their result for S1. In S1 the tags and the line state are
+checked for parity and the tag is compared in all ways. The operation is then
+settled once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - S1 outcome of a request
      - Action
+   * - parity error in any way
+     - The lowest such way is invalidated and its set and way are logged. A
+       read answers SLVERR and a write is acknowledged with SLVERR and writes
+       nothing.
    * - read hit
-     - Data read in S2, SECDED in S3, response in S4, RRIP promoted.
+     - RRIP set to 0, data read at S2, response at S4.
    * - write hit
-     - Only the written 64-bit words are written, with read-merge-write for
-       partly written words. The line turns dirty or is written through (see
-       the throttle). Acknowledge.
+     - Written words stored at S2, or merged at S3 and stored at S4 for a
+       partly written word. A clean line turns dirty with a dirty grant and
+       is written through without one. Acknowledged at S1.
+   * - write hit to be written through without a reserved entry
+     - Sent back to its buffer, and issued again with a reservation.
    * - matches an MSHR that can take it
-     - Merged as a secondary request. A write merges its bytes into the MSHR
-       line and is acknowledged.
+     - Merged. A write's bytes go into the MSHR line buffer, and the write
+       is acknowledged.
    * - matches an MSHR that can't take it
-     - Stays in the request buffer until that MSHR frees.
-   * - miss, MSHR free
-     - Allocate. Reads and partial writes ask for a fill and a full-line
+     - Waits in its buffer until that MSHR frees.
+   * - miss with an MSHR free
+     - Allocated. Reads and partial writes need a fill, and a full-line
        write needs none. A write is acknowledged.
-   * - miss, no MSHR free
-     - Stays in the request buffer until any MSHR frees.
-   * - miss that matches a write-back entry with a full mask
-     - Allocate an MSHR that copies its fill from the youngest matching
-       entry instead of memory.
-   * - miss that matches a write-back entry with a partial mask
-     - Allocate an MSHR whose fill read waits until that entry's B has
-       returned, and then reads memory.
-   * - tag parity error in any way
-     - Answer with an error, invalidate the way, log set and way.
+   * - miss that also matches an unsent write-back entry
+     - Allocated. The fill is copied from the youngest matching entry if its
+       byte mask is full, and otherwise waits for that entry's B and then
+       reads memory.
+   * - miss with no MSHR free
+     - Waits in its buffer until any MSHR frees.
 
-An MSHR can't take a write while it holds merged reads, because those reads
-must see the line as it was before the write. It takes at most four merged
-requests besides the primary one. Lookups compare all 16 ways whatever the
-partition, so one address is never cached twice. A request that stays in its
-buffer holds up only younger requests of the same port to the same line, and
-the hit path has the same latency whatever the MSHRs are doing.
+An MSHR can't take a write while it holds reads, because those reads must see
+the line as it was before the write. It takes at most four merged requests
+besides the primary one. With one MSHR left and both banks allocating, the
+banks take turns. Lookups compare all 16 ways whatever the partition, so one
+address is never cached twice. A write hit on a clean line asks the partition
+counters for a dirty grant in S1, and a fill pass with written bytes does the
+same.
 
-Fill pass and eviction
+Data pipeline
+~~~~~~~~~~~~~
+
+S2 uses the data array once, to read a line for a read, a partial write, a
+dirty victim or a walker visit, or to store the written words of a write.
+Each 64-bit word is stored with 8 check bits, and each word has its own write
+enable, so only a partly written word needs read-merge-write. The array
+returns a line in the next cycle and S3 decodes it straight off the RAM
+output. S3 merges a partial write into the corrected line, installs a fill
+line, and hands the write-back buffer a dirty victim, a cleaned line or a
+written-through line. S4 stores the merged words of a partial write, pushes a
+read line into the response queue of its port and raises the window event of
+a hit or an install.
+
+A single-bit error is corrected in the data returned. A double-bit error
+answers SLVERR on both beats of the read. Both are reported with set, way and
+real address. The array stores a poisoned word with two check bits inverted,
+so it reads back as uncorrectable. Poison follows a word through eviction,
+copies and merges, leaves on WUSER, and a poison bit on RUSER marks the word
+in its MSHR. A write that covers a whole word clears its poison.
+
+Fill pass
+~~~~~~~~~
+
+An MSHR is complete when all its fill beats have arrived, from memory or a
+write-back copy, or at once when it needs no fill. A full-line write that
+merges into an MSHR with a fill outstanding does not complete it, so a late R
+beat can never land in a reused MSHR. The MSHR file offers complete MSHRs to
+their bank by round robin, to one bank per cycle and in turns when both have
+one. The line is read from the line buffers as the pass issues, so it reaches
+S1 with the pass.
+
+In S1 the pass decides the install. Ordinary lines may use the owner's way
+mask less its stash ways, or the whole way mask if that leaves none. A stash
+line uses the stash ways while the partition has any and the counters grant
+room under its stash share, and is installed as an ordinary line otherwise.
+A line with written bytes is installed dirty with a dirty grant. Without the
+grant, or when an operation has marked the MSHR, it is written through. A
+written-through line may take only a clean or invalid way, because a pass
+puts at most one line into the write-back buffer, and it is not installed
+when the allowed ways hold none. Nothing is installed when the owner has no
+ways, when the fill failed, or when CLEAN_INV has marked the MSHR. The merged
+line then goes to memory through the write-back buffer, and after a failed
+fill only the written bytes go, with their byte mask.
+
+The victim is the lowest invalid allowed way. Otherwise every allowed way
+ages by the distance of the oldest one from 3, and the lowest way at 3 is
+taken (2-bit SRRIP). A new line is inserted at 2 and a hit sets it to 0. A
+dirty victim is read at S2 and goes to the write-back buffer at S3, and the
+pass writes the tag and state at S2 and the line at S3. The MSHR stops
+matching lookups once its pass has been in S1, and the set hazard keeps other
+operations of the set away until the install. The MSHR then answers its
+merged reads from the line buffer and frees after the last one.
+
+MSHR file
+~~~~~~~~~
+
+A slice has 32 MSHRs. Flops hold the line address of each (for the CAM), the
+owner, stash and window flags, up to five read slots (port, reorder tag and
+requested beat), the fill state, the written-byte mask and a poison bit per
+word. The line data sits in three 1R1W RAMs of 32 lines. Each bank writes the
+bytes of its requests into a written-byte RAM of its own, because both banks
+can merge in the same cycle. Fill beats and copies from the write-back buffer
+share a fill RAM with a write enable per beat. A line read takes both RAMs
+and picks each byte by the written-byte mask, so a fill beat never has to be
+merged around bytes that a request wrote. The read port serves one line per
+cycle, and a pass that issues takes it ahead of a response.
+
+Fill reads leave through one register by round robin over the MSHRs that need
+one. ARID carries the MSHR index, and fill beats may arrive in any order and
+interleaved. A copy reads its write-back entry and writes the fill RAM in the
+next cycle. A fill beat that meets a copy write waits one cycle in a holding
+register, and a copy kept waiting 16 cycles by back-to-back beats stops new
+fill reads until it gets its slot.
+
+A memory read error marks the MSHR failed. Its pass answers every merged read
+with SLVERR, installs nothing and sends the written bytes with their byte
+mask as WSTRB, which is the only partial-strobe write the block makes.
+
+``hyd_flush_marks`` keeps a second record of each MSHR from the bank updates:
+whether it holds written bytes, its owner and line, and the event of any
+untagged window write merged into it. When an operation starts, the MSHRs in
+its scope get their flush mark there. A written or marked MSHR counts as
+retired two cycles after its pass has been in S1, which is when its line has
+entered the write-back buffer.
+
+Write-back buffer
+~~~~~~~~~~~~~~~~~
+
+The write-back buffer holds 16 lines in allocation order (dirty victims,
+cleaned lines and written-through lines), each with a byte mask and a poison
+bit per word. The line data sits in two 1R1W RAMs of eight entries, even
+entries in one and odd in the other, because both banks can write
+consecutive entries in the same cycle (bank 0 first).
+
+Lookups from both banks compare the entries not yet sent. A miss on such a
+line copies the youngest matching entry if its mask is full, and otherwise
+waits for that entry's B. Entries are numbered in send order and each slice
+has one AWID, so B returns in that order and the wait is a compare of the
+entry's number with the count of B responses. Lines are read ahead into a
+two-line send queue, so the memory port takes a whole line per handshake
+with no gap between lines. A copy read has priority over read-ahead on its
+RAM. A sent entry frees once no copy or S1 lookup still refers to it. The
+memory port's tracker covers the line from then until its B.
+
+Response queues
+~~~~~~~~~~~~~~~
+
+For each port a slice keeps a read queue per bank (four lines), a queue for
+answers from the MSHR line buffers (two lines) and an acknowledge queue per
+bank (four entries). The issue stage takes response or acknowledge space when
+a request issues. S1 gives it back when the request waits or passes to an
+MSHR, and otherwise it returns when the line or acknowledge leaves, so S4
+never stalls. The MSHR file sends a response only with space in
+its queue. A line leaves as two beats in consecutive cycles, the requested
+beat first, and the next line is picked by round robin over the port's three
+read queues. Acknowledges leave one per cycle, the banks taking turns.
+
+Walkers
+~~~~~~~
+
+Each bank has a walker. After reset it invalidates the 512 sets of its bank,
+one per cycle. Afterwards it runs maintenance passes and the background
+cleaner. A walker visit handles one way. S1 picks the lowest way in scope
+that needs work (a dirty way, or any valid way for CLEAN_INV), cleans or
+invalidates it, and tells the walker whether the set needs another visit. A
+dirty way is read at S2 and goes to the write-back buffer at S3. The scope
+(partitions and a range of real line addresses) is checked per way in S1.
+
+CLEAN, FLUSH_ALL and the cleaner jump between marked sets through the bank's
+dirty vector, and CLEAN_INV visits every set in order. The dirty vector has
+one flop per set, which is set when a line of the set turns dirty and cleared
+when a visit leaves the set with no dirty way. Its find-next search runs in
+two registered steps over groups of 32 sets, and a query is answered two
+cycles later. A walker reports the end of a pass three cycles late, so the
+last line of the pass has reached the write-back buffer by then.
+
+The cleaner starts when no operation runs and some partition is at or above
+its share of the high watermark, or at its cap with dirty lines. It cleans
+the dirty lines of those partitions and stops when an operation starts.
+
+Maintenance controller
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An MSHR's line is complete when every requested fill beat has arrived, from
-memory or a write-back entry, or, with no fill requested, when a full-line
-write has filled it. A full-line write that merges into an MSHR whose fill is
-outstanding does not complete it, so a late R beat can never land in a reused
-MSHR. A complete MSHR asks its bank for a fill pass.
+``hyd_maint_ctrl`` runs an operation in each slice. A START from the
+registers, or the first cycle of the synchronized power-fail input, begins
+it. In the first cycle a FLUSH_ALL turns on write-through, and the MSHRs in
+scope get their flush mark (for CLEAN_INV all of them, for CLEAN and FLUSH_ALL
+those with written bytes). The controller then waits until every operation
+that was in S1 to S4 at that moment has passed S4, so a set that an earlier
+operation is about to make dirty can't be skipped, and starts the walkers.
 
-The pass picks a victim among the ways allowed to the line's partition,
-invalid ways first and then by 2-bit SRRIP. It reads a dirty victim into the
-write-back buffer, writes the tag and state, writes the line merged with the
-MSHR's written bytes into the data array, and returns the merged reads from
-the MSHR line buffer. The MSHR stops matching lookups once the tag is written
-and is freed after its last response. A line whose partition has no allowed
-way takes the pass without installing anything. Its reads are answered from
-the MSHR and its written bytes go to memory through the write-back buffer.
+Once both walkers have finished, the controller waits for the marked MSHRs
+to retire. For FLUSH_ALL it also waits for every MSHR with written bytes,
+while the issue stage holds new writes. It then takes the write-back buffer's
+count of queued lines as a snapshot and waits for the B of the last of them,
+which is one compare of sequence numbers. The slice then reports done, and
+for FLUSH_ALL flush done, which releases the held writes and turns off
+write-through. A marked fill is written through instead of installed dirty,
+and under CLEAN_INV it answers its reads and installs nothing.
 
-Ordinary lines may use the partition's way mask less its stash ways, or the
-whole way mask if that leaves none. Stash lines use the stash ways. A line
-whose address lies in an enabled window belongs to the window's partition and
-is a stash line whoever allocates it, and a request with the stash hint
-allocates a stash line of its own partition. Either is installed as an
-ordinary line once the partition's stash occupancy in that slice has reached
-its share of the stash limit, or when the partition has no stash way.
+A power failure replaces any running operation with FLUSH_ALL. The slice then
+stays in write-through until reset.
 
-Replacement state is 2 bits per way. A line is inserted at 2 and promoted to
-0 on a hit. The victim is an allowed way at 3, and when no allowed way is at 3
-the allowed ways age until one is.
+Partition counters
+~~~~~~~~~~~~~~~~~~
 
-Data array
-~~~~~~~~~~
+``hyd_part_counters`` keeps the slice's valid, dirty and stash line counts per
+owner partition and compares them with the slice's share of each limit, which
+is the register value shifted right by log2 of the number of slices. Each
+bank reports its count changes every cycle, and a walker clean counts as a
+dirty line leaving and a clean one arriving. A dirty grant in S1 reserves one
+line of the cap share until the count shows it. Headroom is the share less
+the count less the reservations, taken from flops, so both banks' grants come
+from one value, and two requests for the last line of one partition take
+turns. Stash installs are granted the same way against the stash share. No
+dirty grant is given while write-through is on. The counters also tell the
+walkers which partitions to clean and the issue stage which partitions are at
+their cap.
 
-Each bank's data array holds 512 sets of 16 lines of eight 72-bit words (64
-data bits and an 8-bit SECDED code) with a write enable per word, and reads
-or writes one whole line per cycle. Only a partly written word needs
-read-merge-write. A single-bit error is corrected in the returned data and
-counted. A double-bit error returns an error on every beat of that read and
-is logged.
+Events
+~~~~~~
 
-Every buffer that holds line data (MSHR line buffers and the write-back
-buffer) carries a poison bit per word. An uncorrectable word keeps its mark
-when it is evicted, copied or merged, is written back into the array as
-uncorrectable on install, and leaves through the memory port with its poison
-bit in WUSER. A poison bit in RUSER on a fill marks the word the same way.
+A window write raises its event once its merged line is readable. For a hit
+that is at S4 of the write, and for a miss at S4 of the fill pass that
+installs the line, because the MSHR keeps the event of any untagged window
+write merged into it. When the line is not installed (failed fill, uncached
+partition, CLEAN_INV mark), its bytes go to memory and the event waits in a
+per-bank queue of eight for the B of that write, found by the write's
+sequence number. Fill passes are held while that queue is nearly full. The
+slice registers its events once, and the top ORs the slices' events.
 
-Tag entries carry parity. A lookup that sees a parity error in any way
-answers that request with an error, invalidates the way and logs set and way.
+Status and error injection
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-MSHRs and write-back buffer
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``hyd_slice_count`` gives the registers the per-partition line counts, one
+read hit and one read miss pulse per partition and cycle, one error event per
+cycle and the levels for initialization, idle, empty, maintenance done and
+flush done. A merge or an allocation by a read counts as a miss. When both
+banks report the same partition in one cycle, the second pulse waits in a
+small backlog. Error events of the five sources (tag and data checks of each
+bank, and fill errors) wait in one register per source.
 
-A slice has 32 MSHRs. Each holds the line address, partition, stash and
-window flags, the merged requests, a 64-byte line buffer with its
-written-byte mask and poison bits, and a flush mark. Fill beats arrive by
-ARID in any order and interleaved. A memory read error answers every merged
-read with an error and installs nothing. The MSHR's written bytes then go to
-memory with their byte mask as WSTRB, which is the only partial-strobe write
-the block makes, and the error is logged.
-
-The 16-entry write-back buffer holds evicted, cleaned and written-through
-lines until their W beats are sent. An entry that an MSHR is copying from has
-a copy-pending bit and is freed only when its W beats are sent and the copy is
-done. The line then moves to the memory port's write tracker, which holds it
-until B. A fill read is never issued for a line still in the slice's own
-write-back buffer, because the tracker only covers lines it has taken.
-
-Partitions, throttle and maintenance
-------------------------------------
-
-Each partition has a way mask, a stash way mask, a dirty cap, a high
-watermark and a stash limit. Counts are kept per slice and each slice
-enforces its share of each limit, the limit shifted right by log2 of the
-number of slices, so the sum over the slices never passes the partition's
-limit. Each line records its owner partition, and its dirty and occupancy
-counts go to that owner.
-
-When a write would turn a line dirty (a clean hit, or a fill pass with merged
-write bytes), S1 compares the owner's dirty count with its share of the cap.
-Below the cap the line turns dirty. At the cap the line stays clean and the
-merged line is written through the write-back buffer. A share of zero means
-every such write is written through. At or above the share of the high
-watermark the walker cleans that partition's dirty lines in the background.
-The registers put a new cap in force at once and check it once the writes
-decided under the old cap show in the slices' dirty counts. If any slice is
-above the new share, the write answers PSLVERR and the old cap returns.
-
-Each bank keeps a flop vector with one bit per set, set when a line of the
-set turns dirty and cleared when the walker leaves the set with no dirty way.
-The walker jumps to the next marked set with a two-level find-first. CLEAN and
-FLUSH_ALL visit only marked sets, and CLEAN_INV visits every set. In each set
-the walker writes back the dirty ways in scope and, for CLEAN_INV, clears the
-ways in scope.
-
-Starting an operation takes three steps in order. For FLUSH_ALL the slices
-switch to write-through. Then every MSHR in scope gets the flush mark (for
-CLEAN_INV every one, for the others those holding written bytes). Last, the
-walker's first find-first waits until every operation already in both bank
-pipelines has finished its state and dirty-vector writes, so a set that an
-earlier operation is about to make dirty can't be skipped. A marked fill is
-written through instead of installed dirty, and under CLEAN_INV it answers
-its reads and installs nothing.
-
-A slice is done when the walker has finished, the marked MSHRs have retired,
-and the B of the last write-back it queued by then has returned. One AWID per
-slice makes that a single sequence-number compare. For FLUSH_ALL the slice
-then holds new writes that would dirty a line in their request buffers until
-every MSHR with written bytes has retired and every queued write-back has its
-B. It then reports flush done and releases them. This holds the flush to one
-pass even while writes continue.
-
-The power-fail input is synchronized at the top and starts FLUSH_ALL in every
-slice, replacing any operation in progress. After a power-fail flush the
-slices stay in write-through until reset.
-
-After reset each bank's walker invalidates its 512 sets, one per cycle,
-before the requester ports accept anything. The APB port works during
-initialization.
-
-Stash windows and events
-------------------------
-
-There are 32 windows, each with a base, a power-of-two size from 64 B to
-1 MiB, a partition, an event number and an enable, and every port matches
-all of them. When a write without a partition tag lands in a window and its
-merged line becomes readable (installed in the data array after a miss, or
-written after a hit), the slice pulses the window's event. After a fill error
-the event follows the B of the partial-strobe write instead. The top ORs the
-slices' events, so pulses of one event in one cycle merge.
-
-Firmware zeroes a completion queue with full-line writes when it creates the
-queue. This installs the queue's lines in the stash ways without a fill, so
-the drive's later 16-byte completions hit.
+An ERR_INJECT write arms the named slice. The next data write of either bank
+(or tag write, for a tag injection) then flips one or two bits, and bank 0
+takes it when both banks write in one cycle.
 
 Memory ports
 ------------
 
-Each memory port is an AXI4 master that issues only 64-byte INCR bursts, with
-full strobes except after a fill error and a poison bit per word on WUSER and
-RUSER. ARID is the slice and MSHR index. Write-backs use one AWID per slice, so
-the memory completes them in order. The port drains the write-back buffers
-with no bubble between lines, keeps up to 64 writes in its tracker, and holds
-back a fill read whose line is in the tracker until that line's B. In the edge
-build both slices share one port through round-robin arbiters on AR and on
-whole write bursts, with the slice in the IDs. A B or R error is logged and
-raises the interrupt.
+Each memory port serves one slice in the array build and both slices in the
+edge build. It issues only 64-byte INCR bursts of two 256-bit beats.
+
+The port takes a write-back as one whole line per handshake into a two-line W
+queue and a four-entry AW queue, and records the line address in a free entry
+of the 64-entry write tracker. AW and W then run from the queues, so
+consecutive write-backs keep W busy without an idle cycle. AWID is the slice
+with the MSHR bits zero, so the writes of one slice complete in order. A FIFO
+of tracker indices per slice frees the tracker entry of each B and returns a
+done pulse with the response to the slice. The next free tracker entry is
+found one cycle ahead for both outcomes of the current handshake, which keeps
+the 64-entry search off the intake path.
+
+Each slice hands its fill read to an intake register. One intake per cycle is
+compared with the tracker. A fill whose line has no write waiting for B goes
+to the AR register. A fill that must wait parks in one of four held slots of
+its slice with a vector of the tracker entries it waits for, and goes to AR
+ahead of new fills once they have all seen B. A waiting fill therefore never
+blocks fills of other lines. Entries that see B in the compare cycle are left
+out of the vector. A write-back of the same line offered in that cycle is not
+in the tracker yet, so the fill sits out its turn and is compared again. With
+no held slot free, a fill stays in its intake. ARID is the slice and MSHR
+index, and R beats go to the slice named in RID one cycle later as fill beats
+with their error and poison bits.
+
+A SLVERR or DECERR on R or B becomes an error event. The line address of an R
+error comes from a table of the outstanding reads. R and B events wait in two
+queues of four that take turns toward the registers. A queue down to its last
+two free entries drops RREADY or BREADY, so no event is lost.
+
+In the edge build both slices share the port. Whole write-backs alternate
+between the slices by age-bounded round robin, the fill compare alternates by
+a free-running pointer, and the slice field of the IDs routes R and B.
 
 Registers
 ---------
@@ -468,54 +759,127 @@ The APB slave (32-bit data, 12-bit address) holds the identification and
 geometry, the bank map, the 16 partitions, the 32 windows, the per-port
 default partitions, the maintenance command and status, the per-partition
 counters summed over the slices, the error status, counters and first-error
-log, error injection, and the interrupt enable and status. Reset values let
-partition 0 use all ways with no cap, so the cache works before firmware
-programs it. One table generates the SV register package, the C header and
-the register map in the interface specification.
+log, error injection, and the interrupt enable and status. A transfer takes a
+read cycle that decodes the address and registers the value, a check cycle
+that merges the byte strobes and applies the write rules, and a response
+cycle that raises PREADY and commits the write.
+
+A new dirty cap is applied in the check cycle. After eight settling cycles,
+in which every line that turned dirty under the old cap shows in the slices'
+dirty counts, each slice's count is compared with the new share. On a
+violation the old cap is restored and the write answers PSLVERR. Reset values
+let partition 0 use all ways with no cap, so the cache works before firmware
+programs it. ``rtl/regs/gen_regs.py`` generates the SV register package, the
+C header and the register map in the interface specification from one table.
+
+Reset and initialization
+------------------------
+
+The top synchronizes the release of ``rst_ni`` and passes ``power_fail_i``
+through a two-flop synchronizer. Control state is reset everywhere, and every
+VALID and READY output is low in reset. Both walkers of each slice invalidate
+their 512 sets in parallel, and the ports open (AWREADY and ARREADY) one
+cycle after every slice has finished, about 520 cycles after reset. The APB
+port works during initialization. The idle signal that the bank map drain
+waits for is the AND of the idle outputs of every port, the crossbar, the
+response return, every slice (including its maintenance controller) and every
+memory port.
 
 RAMs
 ----
 
-Every array above 4,096 bits sits behind a RAM wrapper that maps it to ASAP7
-fakeram (one port) or fakeregfile (one read and one write port) macros. The
-simulation models of those macros are the project's own. Smaller arrays are
-flops.
+Arrays sit behind two wrappers, ``hyd_ram_1p`` (one port) and
+``hyd_ram_1r1w`` (one read and one write port). Above 4,096 bits a wrapper
+tiles the array from the ASAP7 macro shape that costs the least area at
+elaboration (counting a halo and a routing allowance per macro), rows over
+the depth and columns over the width. The fakeram macros have no write mask,
+so each write-mask group of a one-port array gets columns of its own. The
+fakeregfile macros take a bit mask. Smaller arrays become flops inside the
+wrapper. The simulation models of the macros are the project's own, and
+``HYD_BEHAVIORAL_RAM`` replaces every macro with a plain array.
 
 .. list-table::
    :header-rows: 1
 
    * - Array
      - Per
-     - Size
+     - Shape
      - Wrapper
+     - Macros (array and edge build)
    * - data
      - bank
-     - 8,192 lines x 8 words x 72 bits, a write enable per word
+     - 8,192 x 576 bits (eight 72-bit words), a write enable per word
      - one port
+     - 64 fakeram7_2048x39
    * - tags
      - bank
-     - 512 x 16 ways x (tag, parity)
+     - 512 x 16 ways x 23 bits (tag and parity, 24 bits in the edge build),
+       a write enable per way
      - one port
-   * - line state and RRIP
+     - 32 fakeram7_256x32
+   * - line state
      - bank
-     - 512 x 16 ways x (valid, dirty, stash, owner, RRIP, parity)
+     - 512 x 16 ways x 10 bits (valid, dirty, stash, owner, RRIP, parity)
      - 1R1W
-   * - request buffers
+     - 12 fakeregfile_128x64
+   * - MSHR written bytes
      - bank
-     - 16 x (request, write data, byte mask)
-     - 1R1W or flops
-   * - MSHR line buffers
+     - 32 x 512 bits, a write enable per byte
+     - 1R1W
+     - 12 fakeregfile_32x46
+   * - MSHR fill data
      - slice
-     - 32 x (512 data bits, masks, poison)
+     - 32 x 512 bits, a write enable per beat
      - 1R1W
+     - 12 fakeregfile_32x46
    * - write-back buffer
-     - slice
-     - 16 x (512 data bits, byte mask, poison)
+     - slice, two halves
+     - 8 x 584 bits per half (data, byte mask, poison)
      - 1R1W
+     - 13 fakeregfile_32x46 per half
    * - reorder buffer
      - port
-     - 128 beats x 256 bits, status in flops
+     - 128 beats x 256 bits
      - 1R1W
+     - 4 fakeregfile_128x64
+
+In the reduced build the data array takes 16 fakeram7_128x64 per bank and the
+reorder buffer 6 fakeregfile_32x46. Its tag, state, MSHR and write-back arrays
+fall below 4,096 bits and become flops.
+
+Some storage stays in flops on purpose, because it is read in a way that a
+RAM with one read port and a cycle of latency can't serve.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+     - Why flops
+   * - request buffers
+     - four entries per port and bank, each a line request with 512 data
+       bits and a 64-bit mask
+     - Issue looks at every entry each cycle and moves the chosen one, or a
+       request arriving in that cycle, into S0.
+   * - MSHR written-byte masks and poison bits
+     - 32 x 64 and 32 x 8 bits per slice
+     - Every fill beat, line read and S1 view needs them in the same cycle.
+   * - MSHR, write-back and tracker line addresses
+     - 32, 16 and 64 entries
+     - CAMs, compared every cycle.
+   * - response queues
+     - 4 x 520 bits per port and bank, 2 x 520 bits per port for MSHR
+       answers
+     - Under 4,096 bits each.
+   * - memory port W queue
+     - 2 x 584 bits
+     - Under 4,096 bits.
+   * - dirty vectors
+     - 512 bits per bank
+     - The find-next search reads all of them.
+   * - port slots and queues
+     - AR slots, one write request, a four-beat R queue
+     - Read requests carry no data, and the rest is small.
 
 Budgets
 -------
@@ -524,42 +888,76 @@ Read hit latency
 ~~~~~~~~~~~~~~~~
 
 A read hit on an idle slice returns its first R beat 10 cycles after the AR
-handshake.
+handshake. In the table, edge n is the nth rising edge after the one that
+samples the AR handshake, and each row names what is registered or sampled at
+that edge.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cycles
-     - Where
+   * - Edge
+     - Unit
+     - Step
+   * - 1
+     - port
+     - Split, hash, window match and reorder entry, into the slot of the
+       slice bank.
    * - 2
-     - Port. AR register, then hash, split, window match and reorder entry.
-   * - 1
-     - Request crossbar into the slice request buffer.
+     - crossbar
+     - Request register.
+   * - 3
+     - slice
+     - Issue in the arrival cycle, S0 tag and state read.
+   * - 4
+     - slice
+     - S1 compare.
    * - 5
-     - Slice. S0 issue and tag read, S1 compare, S2 data read, S3 SECDED,
-       S4 response.
-   * - 1
-     - Response return, beat 0 (beat 1 follows in the next cycle).
-   * - 1
-     - Port. Reorder-buffer bypass into the R register.
+     - slice
+     - S2 data read.
+   * - 6
+     - slice
+     - S3 SECDED.
+   * - 7
+     - slice
+     - S4 into the response queue.
+   * - 8
+     - response return
+     - Beat 0 (beat 1 follows in the next cycle).
+   * - 9
+     - port
+     - Reorder-buffer bypass into the R queue.
+   * - 10
+     - port
+     - R handshake.
 
-A window write gets B within 12 cycles of WLAST. It spends two cycles in the
-port, one in the crossbar, S0 and S1 in the slice, at most two more to the
-acknowledge output, one on the acknowledge lane and one into the B register,
-about 9 cycles in all.
+A window write gets B 6 cycles after the WLAST handshake, against a bound of
+12. The WLAST edge itself loads the write request register. The crossbar
+register, S0, the acknowledge queue at S1, the response return and the B
+register follow at edges 1 to 5, and edge 6 samples B.
 
 Flush
 ~~~~~
 
 In the array build, FLUSH_ALL with 2,048 dirty lines per slice must see its
 last B within 4,400 cycles against a 60-cycle memory without backpressure.
-Each memory port has 4,096 W beats to send, so its W channel may idle for
-about 240 cycles in all, counting the walker's start and the last B's 60
-cycles. The walker therefore skips clean sets through the dirty vector (the
-dirty lines may sit in a few page colors), reads dirty lines at one line
-every two cycles without a gap, and the write-back buffer refills while it
-drains. About 35 writes are in flight in 60 cycles, which the 64-entry
-tracker covers.
+Each memory port has 4,096 W beats to send, so W may idle for about 300
+cycles in all, including the start of the operation and the last B's 60
+cycles. With one line leaving every two cycles and B 60 cycles after it, 30
+to 35 writes are outstanding, which the 64-entry tracker covers, and the
+write-back buffer refills while it drains.
+
+The walkers set the pace. A walker visit keeps its set busy until S3, so a
+bank can visit the same set again four cycles later, and reaching the next
+marked set costs five cycles (feedback, find-next and issue). A set with k
+dirty lines therefore takes 4k + 1 cycles of its bank. With 1,024 dirty lines
+per bank, each bank needs about 4,096 cycles plus one cycle per marked set,
+and the last B follows about 70 cycles after the walkers finish. Lines packed
+into a few page colors (16 per set, 64 marked sets per bank) take about 4,160
+walker cycles and stay within the target. Lines spread over most sets (two
+per set, 512 marked sets per bank) take about 4,600 walker cycles, and the
+flush then misses 4,400. The target holds only while each bank has fewer than
+about 200 marked sets, so the same-set period of the walker is what limits
+the flush.
 
 Load
 ~~~~
@@ -567,14 +965,20 @@ Load
 At 80% random load each port offers 0.4 lines per cycle of reads and
 0.4 lines per cycle of writes at random addresses and IDs, multi-line bursts
 included. A slice then sees about 0.8 lookups per cycle, 0.4 per bank, plus
-fill passes and walker operations. Each bank's pipeline, tag RAM and data
-array stay well under one operation per cycle up to a miss rate of about
-60%, where the memory port's R channel saturates. A request buffer that fills
-with misses waiting for MSHRs delays only its own port.
+fill passes and walker visits. A read, a full-word write and a walker visit
+use the data array once, and a partial write or a fill with a dirty victim
+twice. Each bank's pipeline, tag RAM and data array stay well under one
+operation per cycle up to a miss rate of about 60%, where the memory port's R
+channel saturates. A hit can wait in the port slot for a credit of its
+bank, in its request buffer behind misses of its port, at issue, for response
+space, at the response return and in the reorder buffer's ready queue. The
+age bound of 16 cycles on each arbiter keeps each of these waits short, and a
+request buffer that fills with misses waiting for MSHRs delays only its own
+port.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
-colors and two stash ways, every queue line has a stash way of its own in
-its set, and other partitions can't evict it. Drive completions then hit, the
+colors and two stash ways, every queue line has a stash way of its own in its
+set, and other partitions can't evict it. Drive completions then hit, the
 event follows the merged write by a few cycles, and the polling core's read
 hits. The 99.5% target leaves room only for evictions within the partition,
 which the stash ways and stash limit keep away.
@@ -583,17 +987,22 @@ Timing
 ~~~~~~
 
 Each pipeline stage holds one RAM access or about two 32-bit adds of logic at
-the slow corner (2.5 ns). The CAMs (32 MSHRs and 16 write-back entries per
-slice with two lookups per cycle, 64 tracker entries per memory port,
-64 reorder entries and 32 windows per port) sit in stages of their own.
+the slow corner (2.5 ns). The CAMs start from flops. The MSHR and write-back
+CAMs take the S0 line and register their match for S1, and the MSHR index is
+an OR of the hits because a line is in one MSHR at most. The tracker compare
+runs from the fill intake register, and the window match from the AR register
+or the collector's line address. The free entries of the reorder buffer, the
+write tracking entries and the memory port's tracker are found one cycle
+ahead.
 
 Protocol models
 ---------------
 
-Two small Murphi models are checked alongside the RTL. One covers the messages
-between a port, a slice and memory (read, write, merge, fill, eviction,
-write-back with copy-pending, write-through at the cap, write tracker and
-flush marks). The other follows one bank's pipeline cycle by cycle with its
-request buffers, MSHRs, write-back buffer, write tracker and set-busy rule,
-and only the stalls and bypasses described here. Their sizes, results and
-what they leave out are in the protocol models' README.
+Two small Murphi models are checked alongside the RTL. ``model/hyd_msg.m``
+covers the messages between a port, a slice and memory (read, write, merge,
+fill, eviction, write-back with copy-pending, write-through at the cap, write
+tracker and flush marks). ``model/hyd_pipe.m`` follows one bank's pipeline
+cycle by cycle with its request buffers, MSHRs, write-back buffer, write
+tracker and set-busy rule, and only the stalls and bypasses described here.
+Their sizes are the constants at the head of each model, and ``make model``
+runs them outside CI.
