@@ -438,8 +438,8 @@ An access answers PSLVERR, and a write then changes nothing, in these cases:
 - a write to a register whose fields are all read-only,
 - a BANKMAP write that the bank map rules above reject,
 - a MAINT_CMD write while an operation is busy, with OP or SCOPE 3, with
-  START after a power failure, or with START for a range scope whose limit
-  is below its base,
+  START after a power failure, or with START of CLEAN or CLEAN_INV for a
+  range scope whose limit is below its base (FLUSH_ALL ignores the scope),
 - a write to the MAINT_BASE or MAINT_LIMIT registers while an operation is
   busy,
 - a CQWIN_CTRL write with SIZE_LOG2 outside 6 to 20, or one that enables a
