@@ -36,6 +36,7 @@ module hyd_port #(
   localparam int unsigned CreditWidth = $clog2(Cfg.ReqBufDepth + 1);
 
   // Read side
+  logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0] credit_ok;
   logic ar_ready;
   logic rob_free_valid;
   logic [RobIdxBits-1:0] rob_free_idx;
@@ -76,6 +77,7 @@ module hyd_port #(
       .rob_alloc_wrap_o(rob_alloc_wrap),
       .rob_alloc_beats_o(rob_alloc_beats),
       .rob_alloc_last_o(rob_alloc_last),
+      .credit_ok_i(credit_ok),
       .req_valid_o(rd_req_valid),
       .req_o(rd_req),
       .req_ready_i(rd_req_ready),
@@ -202,6 +204,14 @@ module hyd_port #(
   assign out_slice = line_req_o.line[SliceBits-1:0];
   assign out_bank = line_req_o.line[SliceBits];
   assign rd_credit_ok = credit_q[rd_slice][rd_bank] != '0;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Cfg.NumSlices; s++) begin
+      for (int unsigned b = 0; b < BanksPerSlice; b++) begin
+        credit_ok[s][b] = credit_q[s][b] != '0;
+      end
+    end
+  end
   assign wr_credit_ok = credit_q[wr_slice][wr_bank] != '0;
 
   logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0] spend;

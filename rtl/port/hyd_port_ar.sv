@@ -2,45 +2,50 @@
 //
 // The AR register doubles as the splitter state. Each cycle the splitter cuts
 // the next line piece off the burst, takes a reorder-buffer entry for it and
-// registers the hashed line request with its window attributes. A WRAP burst
-// over several lines wraps at a line boundary, so a start in mid-line gives
-// that line two pieces.
+// registers the hashed line request with its window attributes in the slot of
+// its slice and bank. The oldest slot whose buffer has a credit is offered, so
+// a request waiting for a full buffer holds up only later pieces to that same
+// buffer. A WRAP burst over several lines wraps at a line boundary, so a start
+// in mid-line gives that line two pieces.
 module hyd_port_ar #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter int unsigned PortId = 0
 ) (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  hyd_pkg::hyd_req_ax_t                                    ar_i,
-    input  logic                                                    ar_valid_i,
-    output logic                                                    ar_ready_o,
-    input  logic                                                    accept_i,
-    input  hyd_pkg::hyd_bankmap_t                                   bankmap_i,
-    input  hyd_pkg::hyd_window_cfg_t [     hyd_pkg::NumWindows-1:0] windows_i,
-    input  logic                     [    hyd_pkg::PartIdWidth-1:0] default_part_i,
-    input  logic                                                    rob_free_valid_i,
-    input  logic                     [  $clog2(Cfg.RobEntries)-1:0] rob_free_idx_i,
-    output logic                                                    rob_alloc_o,
-    output logic                     [     hyd_pkg::ReqIdWidth-1:0] rob_alloc_id_o,
-    output logic                     [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_offset_o,
-    output logic                     [                         2:0] rob_alloc_size_o,
-    output logic                     [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_wrap_o,
-    output logic                     [  hyd_pkg::LineOffsetWidth:0] rob_alloc_beats_o,
-    output logic                                                    rob_alloc_last_o,
-    output logic                                                    req_valid_o,
-    output hyd_pkg::hyd_line_req_t                                  req_o,
-    input  logic                                                    req_ready_i,
-    output logic                                                    idle_o
+    input logic clk_i,
+    input logic rst_ni,
+    input hyd_pkg::hyd_req_ax_t ar_i,
+    input logic ar_valid_i,
+    output logic ar_ready_o,
+    input logic accept_i,
+    input hyd_pkg::hyd_bankmap_t bankmap_i,
+    input hyd_pkg::hyd_window_cfg_t [hyd_pkg::NumWindows-1:0] windows_i,
+    input logic [hyd_pkg::PartIdWidth-1:0] default_part_i,
+    input logic rob_free_valid_i,
+    input logic [$clog2(Cfg.RobEntries)-1:0] rob_free_idx_i,
+    output logic rob_alloc_o,
+    output logic [hyd_pkg::ReqIdWidth-1:0] rob_alloc_id_o,
+    output logic [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_offset_o,
+    output logic [2:0] rob_alloc_size_o,
+    output logic [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_wrap_o,
+    output logic [hyd_pkg::LineOffsetWidth:0] rob_alloc_beats_o,
+    output logic rob_alloc_last_o,
+    input logic [Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0] credit_ok_i,
+    output logic req_valid_o,
+    output hyd_pkg::hyd_line_req_t req_o,
+    input logic req_ready_i,
+    output logic idle_o
 );
 
   import hyd_pkg::*;
 
-  localparam int unsigned RobIdxBits = $clog2(Cfg.RobEntries);
   localparam int unsigned BeatCountWidth = 9;
   localparam int unsigned PieceBeatWidth = LineOffsetWidth + 1;
   localparam int unsigned ContainerWidth = 10;
   localparam int unsigned WrapLineWidth = 3;
   localparam logic [2:0] MaxSize = 3'd5;
+  localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
+  localparam int unsigned NumSlots = Cfg.NumSlices * BanksPerSlice;
+  localparam int unsigned SlotBits = $clog2(NumSlots);
 
   // Splitter state (the AR register)
   logic split_valid_q;
@@ -56,16 +61,10 @@ module hyd_port_ar #(
   logic [ReqUserWidth-1:0] user_q;
   logic out_of_reset_q;
 
-  // Stage-2 request register
-  logic req_valid_q;
-  logic [LineAddrWidth-1:0] req_line_q;
-  logic [RobIdxBits-1:0] req_tag_q;
-  logic req_crit_q;
-  logic [PartIdWidth-1:0] req_part_q;
-  logic req_stash_q;
-  logic req_window_hit_q;
-  logic [EventIdWidth-1:0] req_event_id_q;
-  logic req_event_en_q;
+  // Stage-2 request slots, one per slice and bank
+  logic [NumSlots-1:0] slot_valid_q;
+  hyd_line_req_t [NumSlots-1:0] slot_req_q;
+  logic [NumSlots-1:0][NumSlots-1:0] slot_older_q;
 
   logic ar_handshake;
   logic emit;
@@ -122,8 +121,36 @@ module hyd_port_ar #(
       .event_en_o(win_event_en)
   );
 
+  // Hashed line and its slot
+  logic [LineAddrWidth-1:0] hashed_line;
+  logic [SlotBits-1:0] emit_slot;
+
+  assign hashed_line = line_hash(line_q, bankmap_i);
+  assign emit_slot   = hashed_line[SlotBits-1:0];
+
+  // Offered slot: the oldest one whose buffer has a credit
+  logic [NumSlots-1:0] slot_ready;
+  logic [NumSlots-1:0] slot_pick;
+  logic [SlotBits-1:0] pick_idx;
+  logic [NumSlots-1:0] slot_send;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      slot_ready[k] = slot_valid_q[k] && credit_ok_i[k[SliceBits-1:0]][k[SliceBits]];
+    end
+    pick_idx = '0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      slot_pick[k] = slot_ready[k] && !(|(slot_ready & slot_older_q[k]));
+      if (slot_pick[k]) begin
+        pick_idx = SlotBits'(k);
+      end
+    end
+  end
+
+  assign slot_send = req_ready_i ? slot_pick : '0;
+
   // Flow control
-  assign stage2_free = !req_valid_q || req_ready_i;
+  assign stage2_free = !slot_valid_q[emit_slot] || slot_send[emit_slot];
   assign emit = split_valid_q && rob_free_valid_i && stage2_free;
   assign ar_ready_o = out_of_reset_q && accept_i && rob_free_valid_i &&
       (!split_valid_q || (emit && last_piece));
@@ -183,49 +210,51 @@ module hyd_port_ar #(
   assign rob_alloc_beats_o = PieceBeatWidth'(piece_beats);
   assign rob_alloc_last_o = last_piece;
 
-  // Stage-2 request register
+  // Stage-2 request slots
+  hyd_line_req_t emit_req;
+
+  always_comb begin
+    emit_req = '0;
+    emit_req.write = 1'b0;
+    emit_req.line = hashed_line;
+    emit_req.port = PortIdWidth'(PortId);
+    emit_req.tag = RobIdxWidth'(rob_free_idx_i);
+    emit_req.crit_beat = offset_q[LineOffsetWidth-1];
+    emit_req.part = win_part;
+    emit_req.stash = win_stash;
+    emit_req.window_hit = win_hit;
+    emit_req.event_id = win_event_id;
+    emit_req.event_en = win_event_en;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_line_q <= '0;
-      req_tag_q <= '0;
-      req_crit_q <= 1'b0;
-      req_part_q <= '0;
-      req_stash_q <= 1'b0;
-      req_window_hit_q <= 1'b0;
-      req_event_id_q <= '0;
-      req_event_en_q <= 1'b0;
-    end else if (stage2_free) begin
-      req_valid_q <= emit;
+      slot_valid_q <= '0;
+      slot_older_q <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_q & ~slot_send;
       if (emit) begin
-        req_line_q <= line_hash(line_q, bankmap_i);
-        req_tag_q <= rob_free_idx_i;
-        req_crit_q <= offset_q[LineOffsetWidth-1];
-        req_part_q <= win_part;
-        req_stash_q <= win_stash;
-        req_window_hit_q <= win_hit;
-        req_event_id_q <= win_event_id;
-        req_event_en_q <= win_event_en;
+        slot_valid_q[emit_slot] <= 1'b1;
+        // The new request is younger than every waiting one
+        for (int unsigned k = 0; k < NumSlots; k++) begin
+          slot_older_q[k][emit_slot] <= 1'b0;
+        end
+        for (int unsigned k = 0; k < NumSlots; k++) begin
+          slot_older_q[emit_slot][k] <= slot_valid_q[k] && !slot_send[k] && (k != int'(emit_slot));
+        end
       end
     end
   end
 
-  always_comb begin
-    req_o = '0;
-    req_o.write = 1'b0;
-    req_o.line = req_line_q;
-    req_o.port = PortIdWidth'(PortId);
-    req_o.tag = RobIdxWidth'(req_tag_q);
-    req_o.crit_beat = req_crit_q;
-    req_o.part = req_part_q;
-    req_o.stash = req_stash_q;
-    req_o.window_hit = req_window_hit_q;
-    req_o.event_id = req_event_id_q;
-    req_o.event_en = req_event_en_q;
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      slot_req_q[emit_slot] <= emit_req;
+    end
   end
 
-  assign req_valid_o = req_valid_q;
-  assign idle_o = !split_valid_q && !req_valid_q;
+  assign req_valid_o = |slot_ready;
+  assign req_o = slot_req_q[pick_idx];
+  assign idle_o = !split_valid_q && !(|slot_valid_q);
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -243,9 +272,19 @@ module hyd_port_ar #(
       ar_i.len inside {8'd1, 8'd3, 8'd7, 8'd15})
   else $error("hyd_port_ar: WRAP length not 2, 4, 8 or 16");
 
-  // Request register holds until taken
-  assert property (req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
-  else $error("hyd_port_ar: line request changed while waiting");
+  // A waiting slot keeps its request until it is sent
+  for (genvar k = 0; k < NumSlots; k++) begin : gen_slot_check
+    assert property (slot_valid_q[k] && !slot_send[k] |=> slot_valid_q[k] && $stable(slot_req_q[k]))
+    else $error("hyd_port_ar: waiting line request changed");
+    assert property (slot_valid_q[k] |-> slot_req_q[k].line[SlotBits-1:0] == SlotBits'(k))
+    else $error("hyd_port_ar: line request in the wrong slot");
+  end
+  assert property ($onehot0(slot_pick))
+  else $error("hyd_port_ar: two oldest slots");
+  assert property (req_valid_o |-> $onehot(slot_pick))
+  else $error("hyd_port_ar: request offered without a slot");
+  assert property (emit |-> !slot_valid_q[emit_slot] || slot_send[emit_slot])
+  else $error("hyd_port_ar: line request written over a waiting one");
   assert property (emit |-> piece_beats != '0)
   else $error("hyd_port_ar: empty line piece");
   assert property (rob_alloc_o |-> rob_free_valid_i)

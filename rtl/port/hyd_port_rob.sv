@@ -4,8 +4,9 @@
 // and the second beat of its line are through. Line data lands in a 1R1W RAM,
 // while flops keep the piece, its arrival and error bits and a chain of entries
 // with the same ARID, so an entry starts on R once its first needed beat is in
-// and its predecessor has drained. One engine streams a started entry to its
-// end, and a beat for that entry bypasses the RAM in the cycle it arrives.
+// and its predecessor has drained. Entries that are ready wait in a queue in the
+// order they became ready, and one engine streams the queue head to its end. A
+// beat for a started entry bypasses the RAM in the cycle it arrives.
 module hyd_port_rob #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
@@ -105,33 +106,29 @@ module hyd_port_rob #(
     pred_found = |tail_match;
   end
 
-  // Entries ready to start from registered state
-  logic [Entries-1:0] eligible;
-  logic [Entries-1:0] grant_onehot;
+  // Ready queue
+  //
+  // Entries start on R in the order they became ready, so a line that waited
+  // upstream is not passed again here. An entry becomes ready at most once, by
+  // its first needed beat arriving or by its same-ID predecessor draining, so
+  // the queue never holds more than Entries indices and takes two per cycle.
+  logic [Entries-1:0][IdxWidth-1:0] ready_q;
+  logic [IdxWidth-1:0] ready_head_q;
+  logic [IdxWidth-1:0] ready_tail_q;
+  logic [IdxWidth:0] ready_count_q;
+  logic ready_empty;
+  logic [IdxWidth-1:0] ready_head;
+  logic take_new;
+  logic write_wake;
+  logic write_arrive;
   logic [IdxWidth-1:0] grant_idx;
-  logic grant_valid;
   logic load_grant;
+  logic push_wake;
+  logic push_arrive;
+  logic [IdxWidth-1:0] wake_entry;
 
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      eligible[e] = valid_q[e] && head_ok_q[e] && !started_q[e] &&
-          arrived_q[e][offset_q[e][OffsetWidth-1]];
-    end
-  end
-
-  hyd_rr_arb #(
-      .N(Entries),
-      .AgeLimit(16)
-  ) u_start_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(eligible),
-      .urgent_i('0),
-      .advance_i(load_grant),
-      .grant_o(grant_onehot),
-      .grant_idx_o(grant_idx),
-      .grant_valid_o(grant_valid)
-  );
+  assign ready_empty = (ready_count_q == '0);
+  assign ready_head  = ready_q[ready_head_q];
 
   // R engine state
   logic eng_active_q;
@@ -164,7 +161,7 @@ module hyd_port_rob #(
   logic direct_start;
 
   assign beat_entry = rd_beat_i.tag[IdxWidth-1:0];
-  assign direct_start = rd_beat_valid_i && !eng_active_q && !grant_valid &&
+  assign direct_start = rd_beat_valid_i && !eng_active_q && ready_empty &&
       valid_q[beat_entry] && head_ok_q[beat_entry] && !started_q[beat_entry] &&
       (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
       queue_space && !ram_pending_q;
@@ -184,9 +181,6 @@ module hyd_port_rob #(
   logic issue;
   logic finish;
   logic cur_err;
-  logic [OffsetWidth-1:0] size_mask;
-  logic [OffsetWidth-1:0] aligned_offset;
-  logic [OffsetWidth-1:0] stepped_offset;
   logic [OffsetWidth-1:0] next_offset;
 
   always_comb begin
@@ -217,13 +211,52 @@ module hyd_port_rob #(
   assign issue = cur_active && queue_space && (from_ram || from_bypass);
   assign finish = issue && (cur_left == CountWidth'(1));
   assign cur_err = from_ram ? err_q[cur_entry][cur_half] : rd_beat_i.err;
-  assign load_grant = grant_valid && (!eng_active_q || finish);
+  // The engine takes the queue head, or with an empty queue an entry that
+  // becomes ready in this cycle, so a hand-over costs no cycle
+  assign grant_idx = !ready_empty ? ready_head : (push_wake ? wake_entry : beat_entry);
+  assign load_grant = (!ready_empty || push_wake || push_arrive) && (!eng_active_q || finish);
+  assign take_new = load_grant && ready_empty;
+  assign write_wake = push_wake && !take_new;
+  assign write_arrive = push_arrive && !(take_new && !push_wake);
 
   // Next beat address inside the line; the wrap mask keeps FIXED and short WRAP in place
-  assign size_mask = OffsetWidth'((7'd1 << cur_size) - 7'd1);
-  assign aligned_offset = cur_offset & ~size_mask;
-  assign stepped_offset = aligned_offset + OffsetWidth'(7'd1 << cur_size);
-  assign next_offset = (aligned_offset & ~cur_wrap) | (stepped_offset & cur_wrap);
+  function automatic logic [OffsetWidth-1:0] step_offset(
+      logic [OffsetWidth-1:0] offset, logic [2:0] size, logic [OffsetWidth-1:0] wrap);
+    logic [OffsetWidth-1:0] mask;
+    logic [OffsetWidth-1:0] aligned;
+    logic [OffsetWidth-1:0] stepped;
+    mask = OffsetWidth'((7'd1 << size) - 7'd1);
+    aligned = offset & ~mask;
+    stepped = aligned + OffsetWidth'(7'd1 << size);
+    return (aligned & ~wrap) | (stepped & wrap);
+  endfunction
+
+  assign next_offset = step_offset(cur_offset, cur_size, cur_wrap);
+
+  // Look-ahead start
+  //
+  // A piece that finishes on a bypassed beat leaves the RAM read port idle, so
+  // the first beat of the next entry is read in that same cycle when it is
+  // already in the RAM. Otherwise R idles for a cycle at every such hand-over.
+  // A one-beat entry takes the normal start instead.
+  logic look_ahead;
+  logic head_half;
+  logic queue_room_two;
+  hyd_req_r_t look_beat;
+
+  assign head_half = offset_q[grant_idx][OffsetWidth-1];
+  assign queue_room_two = (QueueCountWidth'(queue_count) + QueueCountWidth'(2)) <=
+      QueueCountWidth'(QueueDepth);
+  assign look_ahead = load_grant && finish && !from_ram && queue_room_two &&
+      arrived_q[grant_idx][head_half] &&
+      (beats_q[grant_idx] > CountWidth'(1));
+
+  always_comb begin
+    look_beat.id   = id_q[grant_idx];
+    look_beat.data = '0;
+    look_beat.resp = err_q[grant_idx][head_half] ? RespSlverr : RespOkay;
+    look_beat.last = 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,13 +270,18 @@ module hyd_port_rob #(
       eng_id_q <= '0;
     end else if (load_grant) begin
       eng_active_q <= 1'b1;
-      eng_entry_q <= grant_idx;
-      eng_offset_q <= offset_q[grant_idx];
-      eng_size_q <= size_q[grant_idx];
-      eng_wrap_q <= wrap_q[grant_idx];
-      eng_left_q <= beats_q[grant_idx];
+      eng_entry_q  <= grant_idx;
+      eng_size_q   <= size_q[grant_idx];
+      eng_wrap_q   <= wrap_q[grant_idx];
+      if (look_ahead) begin
+        eng_offset_q <= step_offset(offset_q[grant_idx], size_q[grant_idx], wrap_q[grant_idx]);
+        eng_left_q   <= beats_q[grant_idx] - 1'b1;
+      end else begin
+        eng_offset_q <= offset_q[grant_idx];
+        eng_left_q   <= beats_q[grant_idx];
+      end
       eng_last_q <= last_q[grant_idx];
-      eng_id_q <= id_q[grant_idx];
+      eng_id_q   <= id_q[grant_idx];
     end else if (finish) begin
       eng_active_q <= 1'b0;
     end else if (issue) begin
@@ -264,8 +302,8 @@ module hyd_port_rob #(
   logic [$clog2(RamDepth)-1:0] ram_waddr;
   logic [DataWidth-1:0] ram_rdata;
 
-  assign ram_read  = issue && from_ram;
-  assign ram_raddr = {cur_entry, cur_half};
+  assign ram_read  = (issue && from_ram) || look_ahead;
+  assign ram_raddr = look_ahead ? {grant_idx, head_half} : {cur_entry, cur_half};
   assign ram_waddr = {beat_entry, rd_beat_i.beat};
 
   hyd_ram_1r1w #(
@@ -299,13 +337,16 @@ module hyd_port_rob #(
       ram_beat_q <= '0;
     end else begin
       ram_pending_q <= ram_read;
-      if (ram_read) begin
+      if (look_ahead) begin
+        ram_beat_q <= look_beat;
+      end else if (ram_read) begin
         ram_beat_q <= issue_beat;
       end
     end
   end
 
-  // RAM reads and bypass beats never push in the same cycle
+  // RAM reads and bypass beats never push in the same cycle, because a
+  // look-ahead read only follows a bypass push
   always_comb begin
     if (ram_pending_q) begin
       queue_data = ram_beat_q;
@@ -334,6 +375,38 @@ module hyd_port_rob #(
 
   assign r_valid_o = !queue_empty;
   assign r_o = queue_out;
+
+  // Ready queue pushes: a woken successor first, because its beat came earlier
+  assign wake_entry = next_q[cur_entry];
+  assign push_wake = finish && has_next_q[cur_entry] &&
+      (arrived_q[wake_entry][offset_q[wake_entry][OffsetWidth-1]] ||
+      (rd_beat_valid_i && (beat_entry == wake_entry) &&
+      (rd_beat_i.beat == offset_q[wake_entry][OffsetWidth-1])));
+  assign push_arrive = rd_beat_valid_i && valid_q[beat_entry] && head_ok_q[beat_entry] &&
+      !started_q[beat_entry] && (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
+      !direct_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+      ready_head_q <= '0;
+      ready_tail_q <= '0;
+      ready_count_q <= '0;
+    end else begin
+      if (write_wake) begin
+        ready_q[ready_tail_q] <= wake_entry;
+      end
+      if (write_arrive) begin
+        ready_q[ready_tail_q+IdxWidth'(write_wake)] <= beat_entry;
+      end
+      ready_tail_q <= ready_tail_q + IdxWidth'(write_wake) + IdxWidth'(write_arrive);
+      if (load_grant && !ready_empty) begin
+        ready_head_q <= ready_head_q + 1'b1;
+      end
+      ready_count_q <= ready_count_q + (IdxWidth + 1)'(write_wake) + (IdxWidth + 1)'(write_arrive) -
+          (IdxWidth + 1)'(load_grant && !ready_empty);
+    end
+  end
 
   // Release
   logic [Entries-1:0] release_entry;
@@ -383,7 +456,7 @@ module hyd_port_rob #(
 
       // Start
       if (load_grant) begin
-        started_q <= started_q | grant_onehot;
+        started_q[grant_idx] <= 1'b1;
       end
       if (direct_start) begin
         started_q[beat_entry] <= 1'b1;
@@ -457,6 +530,23 @@ module hyd_port_rob #(
   assert property ($onehot0(tail_match))
   else $error("hyd_port_rob: two tails for one ARID");
 
+  // Ready queue holds each waiting entry once
+  assert property (ready_count_q <= (IdxWidth + 1)'(Entries))
+  else $error("hyd_port_rob: ready queue overflow");
+  assert property (push_wake && push_arrive |-> wake_entry != beat_entry)
+  else $error("hyd_port_rob: entry made ready twice in one cycle");
+  assert property (push_wake |-> valid_q[wake_entry] && !started_q[wake_entry])
+  else $error("hyd_port_rob: woken entry is not waiting");
+  assert property (load_grant && !ready_empty |-> valid_q[grant_idx] && head_ok_q[grant_idx] &&
+      !started_q[grant_idx] && arrived_q[grant_idx][offset_q[grant_idx][OffsetWidth-1]])
+  else $error("hyd_port_rob: started an entry that was not ready");
+  assert property (!ready_empty |-> valid_q[ready_head] && !started_q[ready_head])
+  else $error("hyd_port_rob: queue head is not a waiting entry");
+  assert property (look_ahead |-> !ram_pending_q)
+  else $error("hyd_port_rob: look-ahead read of a beat not in the RAM");
+  assert property (look_ahead |=> queue_push)
+  else $error("hyd_port_rob: look-ahead beat lost");
+
   // A started piece is streamed to its end before another starts
   logic open_q;
   logic [IdxWidth-1:0] open_entry_q;
@@ -465,6 +555,9 @@ module hyd_port_rob #(
     if (!rst_ni) begin
       open_q <= 1'b0;
       open_entry_q <= '0;
+    end else if (look_ahead) begin
+      open_q <= 1'b1;
+      open_entry_q <= grant_idx;
     end else if (issue) begin
       open_q <= !finish;
       open_entry_q <= cur_entry;
