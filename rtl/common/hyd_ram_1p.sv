@@ -60,7 +60,8 @@ module hyd_ram_1p #(
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned Columns = hyd_macro_pkg::ceil_div(GroupWidth, MacroWidth);
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
-    localparam int unsigned WideAddrWidth = AddrWidth + MacroAddrWidth;
+    localparam int unsigned WideAddrWidth =
+        (AddrWidth > MacroAddrWidth) ? AddrWidth : MacroAddrWidth;
 
     logic [WideAddrWidth-1:0] wide_addr;
     logic [MacroAddrWidth-1:0] local_addr;

@@ -61,7 +61,8 @@ module hyd_ram_1r1w #(
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned Columns = hyd_macro_pkg::ceil_div(Width, MacroWidth);
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
-    localparam int unsigned WideAddrWidth = AddrWidth + MacroAddrWidth;
+    localparam int unsigned WideAddrWidth =
+        (AddrWidth > MacroAddrWidth) ? AddrWidth : MacroAddrWidth;
 
     logic [WideAddrWidth-1:0] wide_raddr;
     logic [WideAddrWidth-1:0] wide_waddr;
@@ -75,7 +76,10 @@ module hyd_ram_1r1w #(
     logic [Rows-1:0] tile_read;
     logic [Rows-1:0] tile_write;
     logic [Rows-1:0][Columns-1:0][MacroWidth-1:0] tile_rdata;
+    // The padding bits of the last column are read back and dropped
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PaddedWidth-1:0] row_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Address split
     assign wide_raddr  = WideAddrWidth'(raddr_i);

@@ -142,7 +142,6 @@ module hyd_bank_issue
   logic wbb_ok_other;
   logic [NumCand-1:0] candidate;
   logic [NumCand-1:0] eligible;
-  logic [NumCand-1:0] grant;
   logic [CandBits-1:0] grant_idx;
   logic grant_valid;
   logic tag_busy;
@@ -296,7 +295,7 @@ module hyd_bank_issue
       .req_i(eligible),
       .urgent_i(NumCand'(walk_urgent_i) << FillCand),
       .advance_i(grant_valid),
-      .grant_o(grant),
+      .grant_o(),
       .grant_idx_o(grant_idx),
       .grant_valid_o(grant_valid)
   );

@@ -188,7 +188,6 @@ module hyd_mshr_file
 
   // Fill pass offered to each bank
   logic [BanksPerSlice-1:0][NumMshrs-1:0] pass_cand;
-  logic [BanksPerSlice-1:0][NumMshrs-1:0] pass_grant;
   logic [BanksPerSlice-1:0][IdxBits-1:0] pass_grant_idx;
   logic [BanksPerSlice-1:0] pass_grant_valid;
   logic [BanksPerSlice-1:0] pass_take;
@@ -221,7 +220,7 @@ module hyd_mshr_file
         .req_i(pass_cand[bank]),
         .urgent_i('0),
         .advance_i(pass_take[bank]),
-        .grant_o(pass_grant[bank]),
+        .grant_o(),
         .grant_idx_o(pass_grant_idx[bank]),
         .grant_valid_o(pass_grant_valid[bank])
     );
@@ -254,7 +253,6 @@ module hyd_mshr_file
 
   // Fill read requests
   logic [NumMshrs-1:0] ar_cand;
-  logic [NumMshrs-1:0] ar_grant;
   logic [IdxBits-1:0] ar_grant_idx;
   logic ar_grant_valid;
   logic ar_load;
@@ -280,7 +278,7 @@ module hyd_mshr_file
       .req_i(ar_cand),
       .urgent_i('0),
       .advance_i(ar_load),
-      .grant_o(ar_grant),
+      .grant_o(),
       .grant_idx_o(ar_grant_idx),
       .grant_valid_o(ar_grant_valid)
   );
@@ -340,7 +338,6 @@ module hyd_mshr_file
   logic [NumPorts-1:0][CreditWidth-1:0] rsp_credit_q;
   logic [NumMshrs-1:0] rsp_cand;
   logic [NumMshrs-1:0][NumReadSlots-1:0] slot_ready;
-  logic [NumMshrs-1:0] rsp_grant;
   logic [IdxBits-1:0] rsp_sel;
   logic rsp_want;
   logic rsp_fire;
@@ -371,7 +368,7 @@ module hyd_mshr_file
       .req_i(rsp_cand),
       .urgent_i('0),
       .advance_i(rsp_fire),
-      .grant_o(rsp_grant),
+      .grant_o(),
       .grant_idx_o(rsp_sel),
       .grant_valid_o(rsp_want)
   );

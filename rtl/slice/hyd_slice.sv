@@ -50,7 +50,6 @@ module hyd_slice
   logic [BanksPerSlice-1:0][LineAddrWidth-1:0] walk_line;
   hyd_walk_scope_t [BanksPerSlice-1:0] walk_scope;
   logic [BanksPerSlice-1:0] walk_issue;
-  logic [BanksPerSlice-1:0] walk_active;
   logic [BanksPerSlice-1:0] walk_done;
   logic [BanksPerSlice-1:0] walk_feedback;
   logic [BanksPerSlice-1:0] walk_more;
@@ -193,7 +192,6 @@ module hyd_slice
       .walk_line_o(walk_line),
       .walk_scope_o(walk_scope),
       .walk_issue_i(walk_issue),
-      .walk_active_o(walk_active),
       .init_done_o(init_done),
       .idle_o(walker_idle)
   );

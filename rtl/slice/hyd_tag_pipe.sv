@@ -85,13 +85,11 @@ module hyd_tag_pipe
   localparam int unsigned NumWbb = Cfg.NumWbbEntries;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned SetBits = $clog2(Cfg.SetsPerSlice);
-  localparam int unsigned BankSets = Cfg.SetsPerSlice / 2;
   localparam int unsigned BankSetBits = SetBits - 1;
   localparam int unsigned BankSetLsb = SliceBits + 1;
   localparam int unsigned TagLsb = SliceBits + SetBits;
   localparam int unsigned TagBits = LineAddrWidth - TagLsb;
   localparam int unsigned TagEntryWidth = TagBits + 1;
-  localparam int unsigned StateWidth = $bits(hyd_way_state_t);
   localparam logic [RrpvWidth-1:0] RrpvHit = '0;
 
   typedef enum logic [2:0] {

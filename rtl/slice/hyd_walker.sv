@@ -30,7 +30,6 @@ module hyd_walker
     output logic            [BanksPerSlice-1:0][           LineAddrWidth-1:0] walk_line_o,
     output hyd_walk_scope_t [BanksPerSlice-1:0]                               walk_scope_o,
     input  logic            [BanksPerSlice-1:0]                               walk_issue_i,
-    output logic            [BanksPerSlice-1:0]                               walk_active_o,
     output logic                                                              init_done_o,
     output logic                                                              idle_o
 );
@@ -51,6 +50,7 @@ module hyd_walker
     StWaitFeedback
   } state_e;
 
+  logic [BanksPerSlice-1:0] walk_active;
   logic [BanksPerSlice-1:0] bank_init_q;
   logic init_done_q;
 
@@ -69,7 +69,6 @@ module hyd_walker
     logic find;
     logic [BankSetBits-1:0] find_start_q;
     logic [BankSetBits-1:0] find_start_d;
-    logic find_wait_q;
     logic result_valid;
     logic result_found;
     logic [BankSetBits-1:0] result_set;
@@ -224,7 +223,7 @@ module hyd_walker
     assign walk_op_o[bank] = (state_q == StInit) ? OpInit : OpWalk;
     assign walk_line_o[bank] = (LineAddrWidth'(set_q) << BankSetLsb) |
         (LineAddrWidth'(bank) << SliceBits) | LineAddrWidth'(SliceId);
-    assign walk_active_o[bank] = (state_q inside {StFind, StWaitFind, StIssue, StWaitFeedback}) ||
+    assign walk_active[bank] = (state_q inside {StFind, StWaitFind, StIssue, StWaitFeedback}) ||
         (done_q != '0) || pending_q;
     assign bank_init_q[bank] = state_q != StInit;
 
@@ -240,7 +239,7 @@ module hyd_walker
   end
 
   assign init_done_o = init_done_q;
-  assign idle_o = init_done_q && (walk_active_o == '0);
+  assign idle_o = init_done_q && (walk_active == '0);
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
