@@ -1,0 +1,1045 @@
+-- Hydroid slice bank pipeline, cycle by cycle
+
+const
+  PORTS: 2;
+  ENTRIES: 2;
+  SETS: 2;
+  LINES: 3;
+  WORDS: 1;
+  MSHRS: 2;
+  WB_ENTRIES: 2;
+  TRACKER_ENTRIES: 1;
+  DIRTY_CAP: 1;
+  WRITE_PORT: 1;
+  BURST: 3;
+  CHECK_DRAIN: 0;
+
+  -- design rules, 1 as specified
+  WALKER_WAITS_FOR_PIPE: 1;
+  FLUSH_HOLDS_WRITES: 1;
+  WALKER_CLAIMS_ENTRIES: 1;
+  COUNT_AT_DECISION: 1;
+  FILLS_NOT_HELD: 1;
+  RESERVE_AT_ISSUE: 1;
+  TRACKER_HOLDS_FILL: 1;
+  SET_BUSY: 1;
+
+type
+  Line: 0..LINES-1;
+  Set: 0..SETS-1;
+  SetRef: 0..SETS;
+  Word: 0..WORDS-1;
+  Port: 0..PORTS-1;
+  Slot: scalarset(ENTRIES);
+  MshrId: scalarset(MSHRS);
+  WbPos: 0..WB_ENTRIES-1;
+  TrackPos: 0..TRACKER_ENTRIES-1;
+  Stage: 1..4;
+  Need: 0..2;
+  -- true where the word holds the last write in slice order
+  Words: array [Word] of boolean;
+  Mask: array [Word] of boolean;
+
+  Kind: enum { READ, WRITE };
+  Wait: enum { NO_WAIT, WAIT_MSHR, WAIT_ANY };
+  Entry: record
+    valid: boolean;
+    young: boolean;
+    kind: Kind;
+    partial: boolean;
+    line: Line;
+    mask: Mask;
+    issued: boolean;
+    wait: Wait;
+    waitOn: MshrId;
+  end;
+
+  MshrState: enum { M_FREE, M_FILL, M_COPY, M_READY, M_PASS, M_INSTALLED };
+  Mshr: record
+    state: MshrState;
+    line: Line;
+    arSent: boolean;
+    source: WbPos;
+    written: Mask;
+    data: Words;
+    readers: 0..PORTS*ENTRIES;
+  end;
+
+  Fill: record
+    valid: boolean;
+    data: Words;
+  end;
+
+  WbEntry: record
+    line: Line;
+    data: Words;
+    copying: boolean;
+    sent: boolean;
+  end;
+
+  Track: record
+    line: Line;
+    data: Words;
+  end;
+
+  Way: record
+    valid: boolean;
+    line: Line;
+    dirty: boolean;
+    data: Words;
+  end;
+
+  OpType: enum { O_NONE, O_REQ, O_FILL, O_WALK };
+  StateWrite: enum { NO_STATE, MAKE_DIRTY, MAKE_CLEAN, INSTALL };
+  Op: record
+    op: OpType;
+    set: Set;
+    last: Stage;
+    need: Need;
+    port: Port;
+    slot: Slot;
+    mshr: MshrId;
+    state: StateWrite;
+    dirty: boolean;
+    dataAt: 0..3;
+    mask: Mask;
+    count: -1..1;
+    check: boolean;
+  end;
+
+  Phase: enum { P_IDLE, P_START, P_WALK, P_HOLD };
+
+var
+  rb: array [Port] of array [Slot] of Entry;
+  pipe: array [Stage] of Op;
+
+  way: array [Set] of Way;
+  dirtyCount: 0..SETS;
+  mshr: array [MshrId] of Mshr;
+  fill: array [MshrId] of Fill;
+
+  -- write-back buffer and write tracker, oldest first
+  wb: array [WbPos] of WbEntry;
+  wbCount: 0..WB_ENTRIES;
+  track: array [TrackPos] of Track;
+  trackCount: 0..TRACKER_ENTRIES;
+
+  memory: array [Line] of Words;
+
+  phase: Phase;
+  powerFail: boolean;
+  startWait: 0..2;
+  walkFrom: SetRef;
+  walkerTurn: boolean;
+  arrivals: 0..BURST;
+
+-- helpers
+
+function SetOf(l: Line): Set;
+begin
+  if l = LINES - 1 then return 1; endif;
+  return 0;
+end;
+
+function AllWords(): Mask;
+var m: Mask;
+begin
+  for w: Word do m[w] := true; endfor;
+  return m;
+end;
+
+function NoWords(): Mask;
+var m: Mask;
+begin
+  for w: Word do m[w] := false; endfor;
+  return m;
+end;
+
+function AnyMask(m: Mask): boolean;
+begin
+  return exists w: Word do m[w] endexists;
+end;
+
+function FullMask(m: Mask): boolean;
+begin
+  return forall w: Word do m[w] endforall;
+end;
+
+function Current(d: Words): boolean;
+begin
+  return forall w: Word do d[w] endforall;
+end;
+
+function DirtyWays(): 0..SETS;
+var n: 0..SETS;
+begin
+  n := 0;
+  for s: Set do
+    if way[s].valid then
+      if way[s].dirty then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function WriteThrough(): boolean;
+begin
+  return powerFail | phase != P_IDLE;
+end;
+
+function Active(m: MshrId): boolean;
+begin
+  return mshr[m].state != M_FREE;
+end;
+
+-- an MSHR stops matching once its tag is written
+function Matching(m: MshrId; l: Line): boolean;
+begin
+  return Active(m) & mshr[m].state != M_INSTALLED & mshr[m].line = l;
+end;
+
+function Busy(s: Set): boolean;
+begin
+  return SET_BUSY = 1 & exists k: Stage do
+    pipe[k].op != O_NONE & pipe[k].set = s & pipe[k].last >= k
+  endexists;
+end;
+
+-- write-back buffer
+
+function Reserved(): 0..2;
+begin
+  if pipe[1].op = O_NONE then return 0; endif;
+  return pipe[1].need;
+end;
+
+function EntriesFree(): 0..WB_ENTRIES;
+var n: 0..WB_ENTRIES+2;
+begin
+  n := WB_ENTRIES - wbCount;
+  if RESERVE_AT_ISSUE = 1 then
+    if n < Reserved() then return 0; endif;
+    n := n - Reserved();
+  endif;
+  return n;
+end;
+
+procedure WbPush(l: Line; d: Words);
+begin
+  assert wbCount < WB_ENTRIES "write-back buffer overflow";
+  wb[wbCount].line := l;
+  wb[wbCount].data := d;
+  wb[wbCount].copying := false;
+  wb[wbCount].sent := false;
+  wbCount := wbCount + 1;
+end;
+
+procedure WbRemove(p: WbPos);
+begin
+  for i: WbPos do
+    if i >= p & i + 1 < wbCount then wb[i] := wb[i + 1]; endif;
+  endfor;
+  wbCount := wbCount - 1;
+  undefine wb[wbCount];
+  for m: MshrId do
+    if mshr[m].state = M_COPY then
+      if mshr[m].source > p then mshr[m].source := mshr[m].source - 1; endif;
+    endif;
+  endfor;
+end;
+
+function InWriteBack(l: Line): boolean;
+begin
+  return exists i: WbPos do i < wbCount & wb[i].line = l endexists;
+end;
+
+function YoungestEntry(l: Line): WbPos;
+var r: WbPos;
+begin
+  for i: WbPos do
+    if i < wbCount then
+      if wb[i].line = l then r := i; endif;
+    endif;
+  endfor;
+  return r;
+end;
+
+function InTracker(l: Line): boolean;
+begin
+  return exists i: TrackPos do i < trackCount & track[i].line = l endexists;
+end;
+
+-- data freshness
+
+procedure Overwrite(l: Line; w: Word);
+begin
+  memory[l][w] := false;
+  if way[SetOf(l)].valid then
+    if way[SetOf(l)].line = l then way[SetOf(l)].data[w] := false; endif;
+  endif;
+  for m: MshrId do
+    if Active(m) then
+      if mshr[m].line = l then
+        mshr[m].data[w] := false;
+        if fill[m].valid then fill[m].data[w] := false; endif;
+      endif;
+    endif;
+  endfor;
+  for i: WbPos do
+    if i < wbCount then
+      if wb[i].line = l then wb[i].data[w] := false; endif;
+    endif;
+  endfor;
+  for i: TrackPos do
+    if i < trackCount then
+      if track[i].line = l then track[i].data[w] := false; endif;
+    endif;
+  endfor;
+end;
+
+procedure Serialize(l: Line; m: Mask);
+begin
+  for w: Word do
+    if m[w] then Overwrite(l, w); endif;
+  endfor;
+end;
+
+procedure Merge(var d: Words; m: Mask);
+begin
+  for w: Word do
+    if m[w] then d[w] := true; endif;
+  endfor;
+end;
+
+-- maintenance
+
+function NextDirtySet(): SetRef;
+begin
+  for s: Set do
+    if s >= walkFrom then
+      if way[s].valid then
+        if way[s].dirty then return s; endif;
+      endif;
+    endif;
+  endfor;
+  return SETS;
+end;
+
+function WalkerWants(): boolean;
+begin
+  return phase = P_WALK & startWait = 0 & NextDirtySet() != SETS;
+end;
+
+-- Entries for anyone but the walker. While the walker has a set to clean,
+-- a power-fail flush leaves it every freed entry and a software one every
+-- second.
+function OthersMayTake(n: Need): boolean;
+begin
+  if n = 0 then return true; endif;
+  if EntriesFree() < n then return false; endif;
+  if WALKER_CLAIMS_ENTRIES = 1 & WalkerWants() then
+    if powerFail | walkerTurn then return false; endif;
+  endif;
+  return true;
+end;
+
+function HoldWrites(): boolean;
+begin
+  return FLUSH_HOLDS_WRITES = 1 & phase = P_HOLD;
+end;
+
+function Powered(): boolean;
+begin
+  return !powerFail | phase != P_IDLE;
+end;
+
+-- issue
+
+function OlderSameLine(p: Port; i: Slot): boolean;
+begin
+  return exists j: Slot do
+    j != i & rb[p][i].young & rb[p][j].valid & rb[p][j].line = rb[p][i].line
+  endexists;
+end;
+
+function RequestNeed(p: Port; i: Slot): Need;
+begin
+  if rb[p][i].kind = WRITE then return 1; endif;
+  return 0;
+end;
+
+-- One-port RAMs are reserved by operation type. The tag RAM is read in S0
+-- and written by a fill pass in S2. The data array is used in S2 by every
+-- type and written in S3 by a partial write or a fill pass.
+function UsesDataInS3(k: Stage): boolean;
+begin
+  switch pipe[k].op
+  case O_FILL: return true;
+  case O_REQ:
+    if pipe[k].dataAt = 3 then return true; endif;
+    if k = 1 then
+      return rb[pipe[k].port][pipe[k].slot].kind = WRITE &
+             rb[pipe[k].port][pipe[k].slot].partial;
+    endif;
+    return false;
+  else return false;
+  endswitch;
+end;
+
+function RamsFree(): boolean;
+begin
+  return pipe[2].op != O_FILL & !UsesDataInS3(1);
+end;
+
+function RequestMayIssue(p: Port; i: Slot): boolean;
+begin
+  return RamsFree() &
+         rb[p][i].valid & !rb[p][i].issued & rb[p][i].wait = NO_WAIT &
+         !Busy(SetOf(rb[p][i].line)) & !OlderSameLine(p, i) &
+         !(rb[p][i].kind = WRITE & HoldWrites()) &
+         OthersMayTake(RequestNeed(p, i));
+end;
+
+function FillNeed(m: MshrId): Need;
+begin
+  if AnyMask(mshr[m].written) then return 2; endif;
+  return 1;
+end;
+
+function WaitedOnBy(l: Line): boolean;
+begin
+  return exists p: Port do exists i: Slot do
+    rb[p][i].valid & rb[p][i].line = l & rb[p][i].wait != NO_WAIT
+  endexists endexists;
+end;
+
+function FillMayIssue(m: MshrId): boolean;
+begin
+  return RamsFree() & mshr[m].state = M_READY & !Busy(SetOf(mshr[m].line)) &
+         OthersMayTake(FillNeed(m)) &
+         (FILLS_NOT_HELD = 1 | !WaitedOnBy(mshr[m].line));
+end;
+
+function WalkerMayIssue(): boolean;
+begin
+  return RamsFree() & WalkerWants() & !Busy(NextDirtySet()) & EntriesFree() >= 1;
+end;
+
+function AnyMayIssue(): boolean;
+begin
+  return WalkerMayIssue() |
+         (exists m: MshrId do FillMayIssue(m) endexists) |
+         (exists p: Port do exists i: Slot do RequestMayIssue(p, i) endexists endexists);
+end;
+
+procedure Wake(m: MshrId);
+begin
+  for p: Port do
+    for i: Slot do
+      if rb[p][i].valid then
+        if rb[p][i].wait = WAIT_ANY then rb[p][i].wait := NO_WAIT; endif;
+        if rb[p][i].wait = WAIT_MSHR then
+          if rb[p][i].waitOn = m then
+            rb[p][i].wait := NO_WAIT;
+            undefine rb[p][i].waitOn;
+          endif;
+        endif;
+      endif;
+    endfor;
+  endfor;
+end;
+
+procedure Accept(p: Port; i: Slot);
+begin
+  for j: Slot do
+    if j != i & rb[p][j].valid then rb[p][j].young := false; endif;
+  endfor;
+  undefine rb[p][i];
+  rb[p][i].valid := false;
+end;
+
+procedure Stay(p: Port; i: Slot; w: Wait);
+begin
+  rb[p][i].issued := false;
+  rb[p][i].wait := w;
+end;
+
+procedure CountDirty(var o: Op; delta: -1..1);
+begin
+  if COUNT_AT_DECISION = 1 then
+    dirtyCount := dirtyCount + delta;
+  else
+    o.count := delta;
+  endif;
+end;
+
+-- S1 resolves every operation once
+
+procedure DecideRequest(var o: Op);
+var p: Port;
+    i: Slot;
+    l: Line;
+    s: Set;
+    done: boolean;
+begin
+  p := o.port;
+  i := o.slot;
+  l := rb[p][i].line;
+  s := o.set;
+  o.last := 1;
+
+  if way[s].valid & way[s].line = l then
+    if rb[p][i].kind = READ then
+      o.last := 2;
+      o.check := true;
+    else
+      Serialize(l, rb[p][i].mask);
+      o.mask := rb[p][i].mask;
+      if rb[p][i].partial then o.dataAt := 3; else o.dataAt := 2; endif;
+      o.last := o.dataAt;
+      if !way[s].dirty then
+        if WriteThrough() | dirtyCount >= DIRTY_CAP then
+          -- merged line written through, the way stays clean
+          WbPush(l, way[s].data);
+          Merge(wb[wbCount - 1].data, rb[p][i].mask);
+        else
+          o.state := MAKE_DIRTY;
+          CountDirty(o, 1);
+        endif;
+      endif;
+    endif;
+    Accept(p, i);
+    return;
+  endif;
+
+  done := false;
+  for m: MshrId do
+    if !done & Matching(m, l) then
+      done := true;
+      if rb[p][i].kind = READ then
+        mshr[m].readers := mshr[m].readers + 1;
+        Accept(p, i);
+      elsif mshr[m].readers > 0 then
+        Stay(p, i, WAIT_MSHR);
+        rb[p][i].waitOn := m;
+      else
+        Serialize(l, rb[p][i].mask);
+        Merge(mshr[m].data, rb[p][i].mask);
+        for w: Word do
+          if rb[p][i].mask[w] then mshr[m].written[w] := true; endif;
+        endfor;
+        Accept(p, i);
+      endif;
+    endif;
+  endfor;
+  if done then return; endif;
+
+  for m: MshrId do
+    if !done & !Active(m) then
+      done := true;
+      assert !fill[m].valid "MSHR reused while its fill is in flight";
+      undefine mshr[m];
+      mshr[m].line := l;
+      mshr[m].arSent := false;
+      mshr[m].readers := 0;
+      mshr[m].written := NoWords();
+      if rb[p][i].kind = WRITE & !rb[p][i].partial then
+        mshr[m].state := M_READY;
+      elsif InWriteBack(l) then
+        mshr[m].state := M_COPY;
+        mshr[m].source := YoungestEntry(l);
+        wb[mshr[m].source].copying := true;
+      else
+        mshr[m].state := M_FILL;
+      endif;
+      if rb[p][i].kind = READ then
+        mshr[m].readers := 1;
+      else
+        Serialize(l, rb[p][i].mask);
+        mshr[m].written := rb[p][i].mask;
+        Merge(mshr[m].data, rb[p][i].mask);
+      endif;
+      Accept(p, i);
+    endif;
+  endfor;
+  if done then return; endif;
+
+  Stay(p, i, WAIT_ANY);
+end;
+
+procedure DecideFill(var o: Op);
+var m: MshrId;
+    s: Set;
+    written: boolean;
+    through: boolean;
+begin
+  m := o.mshr;
+  s := o.set;
+  written := AnyMask(mshr[m].written);
+  if mshr[m].readers > 0 then
+    assert Current(mshr[m].data) "merged read did not get the last write";
+  endif;
+  assert !(way[s].valid & way[s].line = mshr[m].line) "line cached twice";
+
+  through := written & (WriteThrough() | dirtyCount >= DIRTY_CAP);
+  if way[s].valid then
+    if way[s].dirty then
+      WbPush(way[s].line, way[s].data);
+      CountDirty(o, -1);
+    endif;
+  endif;
+  if through then WbPush(mshr[m].line, mshr[m].data); endif;
+  o.dirty := written & !through;
+  if o.dirty then
+    if COUNT_AT_DECISION = 1 then
+      dirtyCount := dirtyCount + 1;
+    else
+      o.count := o.count + 1;
+    endif;
+  endif;
+  o.state := INSTALL;
+  o.dataAt := 3;
+  o.last := 3;
+end;
+
+procedure DecideWalk(var o: Op);
+var s: Set;
+begin
+  s := o.set;
+  o.last := 2;
+  if way[s].valid then
+    if way[s].dirty then
+      WbPush(way[s].line, way[s].data);
+      o.state := MAKE_CLEAN;
+      CountDirty(o, -1);
+    endif;
+  endif;
+end;
+
+-- S2 and S3 state, tag and data writes
+
+procedure StateWrites(var o: Op);
+var s: Set;
+begin
+  s := o.set;
+  if o.check then
+    assert way[s].valid & Current(way[s].data) "read hit did not get the last write";
+  endif;
+  switch o.state
+  case MAKE_DIRTY:
+    way[s].dirty := true;
+  case MAKE_CLEAN:
+    way[s].dirty := false;
+  case INSTALL:
+    undefine way[s];
+    way[s].valid := true;
+    way[s].line := mshr[o.mshr].line;
+    way[s].dirty := o.dirty;
+    mshr[o.mshr].state := M_INSTALLED;
+  else
+  endswitch;
+  if COUNT_AT_DECISION = 0 then
+    dirtyCount := dirtyCount + o.count;
+  endif;
+end;
+
+procedure DataWrites(var o: Op);
+var s: Set;
+begin
+  s := o.set;
+  if o.op = O_FILL then
+    way[s].data := mshr[o.mshr].data;
+  else
+    Merge(way[s].data, o.mask);
+  endif;
+end;
+
+-- S0 operation, built from the state before the clock
+
+function Issued(t: OpType; s: Set; n: Need): Op;
+var o: Op;
+begin
+  undefine o;
+  o.op := t;
+  o.set := s;
+  o.need := n;
+  o.last := 3;
+  o.state := NO_STATE;
+  o.dataAt := 0;
+  o.count := 0;
+  o.check := false;
+  o.dirty := false;
+  return o;
+end;
+
+procedure IssueRequest(p: Port; i: Slot; var o: Op);
+begin
+  o := Issued(O_REQ, SetOf(rb[p][i].line), RequestNeed(p, i));
+  o.port := p;
+  o.slot := i;
+  rb[p][i].issued := true;
+  if WALKER_CLAIMS_ENTRIES = 1 & o.need > 0 & WalkerWants() then
+    walkerTurn := true;
+  endif;
+end;
+
+procedure IssueFill(m: MshrId; var o: Op);
+begin
+  o := Issued(O_FILL, SetOf(mshr[m].line), FillNeed(m));
+  o.mshr := m;
+  mshr[m].state := M_PASS;
+  if WALKER_CLAIMS_ENTRIES = 1 & WalkerWants() then walkerTurn := true; endif;
+end;
+
+procedure IssueWalk(var o: Op);
+begin
+  o := Issued(O_WALK, NextDirtySet(), 1);
+  walkFrom := o.set + 1;
+  walkerTurn := false;
+end;
+
+-- one clock
+
+procedure Cycle(issue: Op);
+var o: Op;
+    found: boolean;
+    e: WbPos;
+    walkEnds: boolean;
+begin
+  -- the walker's find-first sees the dirty bits as they were at the edge
+  walkEnds := phase = P_WALK & NextDirtySet() = SETS;
+
+  -- S1 decides
+  o := pipe[1];
+  switch o.op
+  case O_REQ: DecideRequest(o);
+  case O_FILL: DecideFill(o);
+  case O_WALK: DecideWalk(o);
+  else
+  endswitch;
+  if o.op != O_NONE then o.need := 0; endif;
+  pipe[1] := o;
+
+  -- S2 state and full-word data, S3 read-merge-write data
+  for k: Stage do
+    if pipe[k].op != O_NONE then
+      if k = 2 then StateWrites(pipe[k]); endif;
+      if pipe[k].dataAt = k then DataWrites(pipe[k]); endif;
+    endif;
+  endfor;
+
+  -- S4 fill pass answers its reads and frees the MSHR. This comes after
+  -- S1 so that a request told to wait in this cycle is woken too.
+  if pipe[4].op = O_FILL then
+    undefine mshr[pipe[4].mshr];
+    mshr[pipe[4].mshr].state := M_FREE;
+    Wake(pipe[4].mshr);
+  endif;
+
+  -- memory port drains one write-back and sends fill ARs
+  if trackCount < TRACKER_ENTRIES then
+    found := false;
+    for j: WbPos do
+      if !found & j < wbCount then
+        if !wb[j].sent then
+          e := j;
+          found := true;
+        endif;
+      endif;
+    endfor;
+    if found then
+      track[trackCount].line := wb[e].line;
+      track[trackCount].data := wb[e].data;
+      trackCount := trackCount + 1;
+      wb[e].sent := true;
+      if !wb[e].copying then WbRemove(e); endif;
+    endif;
+  endif;
+  for n: MshrId do
+    if mshr[n].state = M_FILL & !mshr[n].arSent & !InWriteBack(mshr[n].line) &
+       (TRACKER_HOLDS_FILL = 0 | !InTracker(mshr[n].line)) then
+      assert !fill[n].valid "ARID reused while its beats are in flight";
+      mshr[n].arSent := true;
+      fill[n].valid := true;
+      fill[n].data := memory[mshr[n].line];
+    endif;
+  endfor;
+
+  -- maintenance
+  if phase = P_START then
+    startWait := startWait - 1;
+    if startWait = 0 then phase := P_WALK; endif;
+  elsif walkEnds then
+    phase := P_HOLD;
+    undefine walkFrom;
+    walkerTurn := false;
+  elsif phase = P_HOLD & wbCount = 0 & trackCount = 0 & pipe[1].op = O_NONE &
+        forall n: MshrId do !Active(n) | !AnyMask(mshr[n].written) endforall then
+    assert forall l: Line do Current(memory[l]) endforall
+      "memory differs from the flat model at flush_done";
+    assert DirtyWays() = 0 "dirty line left at flush_done";
+    phase := P_IDLE;
+  endif;
+
+  -- advance, dropping finished operations
+  pipe[4] := pipe[3];
+  pipe[3] := pipe[2];
+  pipe[2] := pipe[1];
+  for k: Stage do
+    if pipe[k].op != O_NONE & k > pipe[k].last & !(pipe[k].op = O_FILL) then
+      undefine pipe[k];
+      pipe[k].op := O_NONE;
+    endif;
+  endfor;
+
+  pipe[1] := issue;
+end;
+
+function Drained(): boolean;
+begin
+  return wbCount = 0 & trackCount = 0 &
+         (forall k: Stage do pipe[k].op = O_NONE endforall) &
+         (forall m: MshrId do !Active(m) endforall) &
+         (forall p: Port do forall i: Slot do !rb[p][i].valid endforall endforall);
+end;
+
+-- reset
+
+startstate "reset"
+begin
+  for p: Port do
+    for i: Slot do
+      undefine rb[p][i];
+      rb[p][i].valid := false;
+    endfor;
+  endfor;
+  for k: Stage do
+    undefine pipe[k];
+    pipe[k].op := O_NONE;
+  endfor;
+  for s: Set do
+    undefine way[s];
+    way[s].valid := false;
+  endfor;
+  dirtyCount := 0;
+  for m: MshrId do
+    undefine mshr[m];
+    mshr[m].state := M_FREE;
+    undefine fill[m];
+    fill[m].valid := false;
+  endfor;
+  undefine wb;
+  wbCount := 0;
+  undefine track;
+  trackCount := 0;
+  for l: Line do
+    for w: Word do memory[l][w] := true; endfor;
+  endfor;
+  phase := P_IDLE;
+  powerFail := false;
+  startWait := 0;
+  undefine walkFrom;
+  walkerTurn := false;
+  arrivals := 0;
+end;
+
+-- clock, one rule per issue choice
+
+ruleset p: Port; i: Slot do
+  rule "cycle, issue request"
+    RequestMayIssue(p, i)
+  ==>
+  var o: Op;
+  begin
+    IssueRequest(p, i, o);
+    Cycle(o);
+  end;
+end;
+
+ruleset m: MshrId do
+  rule "cycle, issue fill pass"
+    FillMayIssue(m)
+  ==>
+  var o: Op;
+  begin
+    IssueFill(m, o);
+    Cycle(o);
+  end;
+end;
+
+rule "cycle, issue walker"
+  WalkerMayIssue()
+==>
+var o: Op;
+begin
+  IssueWalk(o);
+  Cycle(o);
+end;
+
+rule "cycle, nothing to issue"
+  !AnyMayIssue()
+==>
+var o: Op;
+begin
+  undefine o;
+  o.op := O_NONE;
+  Cycle(o);
+end;
+
+-- requesters
+
+-- port 0 reads and port 1 writes, since AXI leaves reads and writes of
+-- one port unordered
+ruleset p: Port; i: Slot; l: Line do
+  ruleset full: boolean do
+    rule "write arrives"
+      p = WRITE_PORT & !rb[p][i].valid & Powered() & arrivals < BURST
+    ==>
+    begin
+      arrivals := arrivals + 1;
+      rb[p][i].valid := true;
+      rb[p][i].young := exists j: Slot do j != i & rb[p][j].valid endexists;
+      rb[p][i].kind := WRITE;
+      rb[p][i].line := l;
+      rb[p][i].partial := !full;
+      rb[p][i].mask := AllWords();
+      rb[p][i].issued := false;
+      rb[p][i].wait := NO_WAIT;
+    end;
+  end;
+
+  rule "read arrives"
+    p != WRITE_PORT & !rb[p][i].valid & Powered() & arrivals < BURST
+  ==>
+  begin
+    arrivals := arrivals + 1;
+    rb[p][i].valid := true;
+    rb[p][i].young := exists j: Slot do j != i & rb[p][j].valid endexists;
+    rb[p][i].kind := READ;
+    rb[p][i].partial := false;
+    rb[p][i].line := l;
+    rb[p][i].mask := AllWords();
+    rb[p][i].issued := false;
+    rb[p][i].wait := NO_WAIT;
+  end;
+end;
+
+-- Traffic comes in bursts of up to BURST requests. The next burst may
+-- start once the bank has drained.
+rule "next burst"
+  arrivals = BURST & Drained()
+==>
+begin
+  arrivals := 0;
+end;
+
+-- memory
+
+ruleset m: MshrId do
+  rule "fill beats arrive"
+    fill[m].valid
+  ==>
+  begin
+    if mshr[m].state != M_FILL | !mshr[m].arSent then
+      error "fill beats for an MSHR not filling";
+    endif;
+    for w: Word do
+      if !mshr[m].written[w] then mshr[m].data[w] := fill[m].data[w]; endif;
+    endfor;
+    mshr[m].state := M_READY;
+    undefine fill[m];
+    fill[m].valid := false;
+  end;
+
+  rule "copy from write-back entry"
+    mshr[m].state = M_COPY
+  ==>
+  var e: WbPos;
+  begin
+    e := mshr[m].source;
+    if e >= wbCount then
+      error "copy source freed before the copy";
+    endif;
+    if wb[e].line != mshr[m].line then
+      error "copy source reused for another line";
+    endif;
+    for w: Word do
+      if !mshr[m].written[w] then mshr[m].data[w] := wb[e].data[w]; endif;
+    endfor;
+    mshr[m].state := M_READY;
+    undefine mshr[m].source;
+    wb[e].copying := false;
+    if wb[e].sent then WbRemove(e); endif;
+  end;
+end;
+
+rule "memory writes"
+  trackCount > 0
+==>
+begin
+  memory[track[0].line] := track[0].data;
+  for i: TrackPos do
+    if i + 1 < trackCount then track[i] := track[i + 1]; endif;
+  endfor;
+  trackCount := trackCount - 1;
+  undefine track[trackCount];
+end;
+
+-- maintenance
+
+ruleset pf: boolean do
+  rule "FLUSH_ALL starts"
+    phase = P_IDLE & !powerFail
+  ==>
+  begin
+    -- write-through first, then wait out the decisions already taken
+    powerFail := pf;
+    walkFrom := 0;
+    walkerTurn := false;
+    startWait := 0;
+    if WALKER_WAITS_FOR_PIPE = 1 then
+      if pipe[2].op != O_NONE then startWait := 1; endif;
+      if pipe[1].op != O_NONE then startWait := 2; endif;
+    endif;
+    if startWait > 0 then phase := P_START; else phase := P_WALK; endif;
+  end;
+end;
+
+rule "power returns"
+  powerFail & phase = P_IDLE & Drained()
+==>
+begin
+  for s: Set do
+    undefine way[s];
+    way[s].valid := false;
+  endfor;
+  dirtyCount := 0;
+  powerFail := false;
+end;
+
+-- properties
+
+invariant "dirty lines within the cap"
+  DirtyWays() <= DIRTY_CAP;
+
+invariant "dirty count matches the ways when the pipe is empty"
+  !(forall k: Stage do pipe[k].op = O_NONE endforall) | dirtyCount = DirtyWays();
+
+invariant "line never both cached and in a matching MSHR"
+  forall m: MshrId do
+    !Active(m) | mshr[m].state = M_INSTALLED |
+    !way[SetOf(mshr[m].line)].valid | way[SetOf(mshr[m].line)].line != mshr[m].line
+  endforall;
+
+invariant "one matching MSHR per line"
+  forall a: MshrId do forall b: MshrId do
+    a = b | !Active(a) | !Active(b) |
+    mshr[a].state = M_INSTALLED | mshr[b].state = M_INSTALLED |
+    mshr[a].line != mshr[b].line
+  endforall endforall;
+
+-- Every request is accepted while memory answers. This is costly to prove,
+-- so the run checks it with shorter bursts.
+liveness "request buffers drain"
+  CHECK_DRAIN = 0 |
+  forall p: Port do forall i: Slot do !rb[p][i].valid endforall endforall;

@@ -1,0 +1,114 @@
+#!/usr/bin/env bash
+# Model-check the slice protocol models with rumur.
+#
+#   model/run.sh            the checking runs; any error or timeout fails
+#   model/run.sh variants   each design rule taken out in turn; every run must fail
+#
+# BUILD_DIR (default build/model) receives the generated C, binaries and logs.
+
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=${BUILD_DIR:-build/model}
+limit=300
+
+mkdir -p "$build" || exit 1
+build=$(cd "$build" && pwd)
+
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "model: $tool not found (apt package rumur, a C compiler, coreutils)" >&2
+    exit 1
+  fi
+done
+
+# configure NAME MODEL [CONST=VALUE ...]: copy a model with constants changed
+configure() {
+  local name=$1 model=$2
+  shift 2
+  cp "$here/$model.m" "$build/$name.m"
+  for setting in "$@"; do
+    local key=${setting%%=*} value=${setting#*=}
+    if ! grep -q "^  $key: " "$build/$name.m"; then
+      echo "model: $model has no constant $key" >&2
+      return 1
+    fi
+    sed -i "s/^  $key: .*;/  $key: $value;/" "$build/$name.m"
+  done
+}
+
+# check NAME: generate, compile and run one verifier; 0 if no error found
+check() {
+  local name=$1 start end status
+  rumur --output "$build/$name.c" "$build/$name.m" > "$build/$name.gen.log" 2>&1 || {
+    echo "model: rumur failed on $name, see $build/$name.gen.log" >&2
+    return 2
+  }
+  cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread 2> "$build/$name.cc.log" || {
+    echo "model: compile failed on $name, see $build/$name.cc.log" >&2
+    return 2
+  }
+  start=$(date +%s)
+  timeout "$limit" "$build/$name" > "$build/$name.log" 2>&1
+  status=$?
+  end=$(date +%s)
+  if [ "$status" -eq 124 ]; then
+    echo "$name: stopped after $limit s" >&2
+    return 3
+  fi
+  printf '%-36s %10s states %5s s\n' "$name" \
+    "$(grep -E '^\s+[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -1 | awk '{print $1}')" \
+    "$((end - start))"
+  if [ "$status" -ne 0 ] || ! grep -q 'No error found' "$build/$name.log"; then
+    grep -m1 -A2 'error trace for the error' "$build/$name.log" | tail -1
+    grep -m1 'liveness property .* violated' "$build/$name.log"
+    return 1
+  fi
+  return 0
+}
+
+checks() {
+  local failed=0
+  configure msg hyd_msg && check msg || failed=1
+  configure msg_drain hyd_msg MAINTENANCE=0 CHECK_DRAIN=1 && check msg_drain || failed=1
+  configure pipe hyd_pipe && check pipe || failed=1
+  configure pipe_drain hyd_pipe BURST=2 CHECK_DRAIN=1 && check pipe_drain || failed=1
+  return $failed
+}
+
+# Each variant takes one rule out and must be caught.
+variants() {
+  local failed=0 rule model result
+  while read -r model rule; do
+    configure "${model}_no_${rule,,}" "$model" "$rule=0" || { failed=1; continue; }
+    check "${model}_no_${rule,,}"
+    result=$?
+    if [ "$result" -ne 1 ]; then
+      echo "${model}_no_${rule,,}: expected a counterexample" >&2
+      failed=1
+    fi
+  done << 'EOF'
+hyd_msg FLUSH_HOLDS_WRITES
+hyd_msg COPY_FULL_ONLY
+hyd_msg INV_MARKS_ALL
+hyd_msg TRACKER_HOLDS_FILL
+hyd_msg COPY_PENDING_BIT
+hyd_msg COPY_YOUNGEST
+hyd_msg FULL_WRITE_WAITS_FILL
+hyd_msg READS_BLOCK_WRITES
+hyd_pipe WALKER_WAITS_FOR_PIPE
+hyd_pipe COUNT_AT_DECISION
+hyd_pipe FILLS_NOT_HELD
+hyd_pipe RESERVE_AT_ISSUE
+hyd_pipe TRACKER_HOLDS_FILL
+hyd_pipe SET_BUSY
+EOF
+  return $failed
+}
+
+case "${1:-check}" in
+  check) checks ;;
+  variants) variants ;;
+  *) echo "usage: $0 [check|variants]" >&2; exit 2 ;;
+esac
+exit $?
