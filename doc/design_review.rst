@@ -5,9 +5,15 @@ The architecture plan was reviewed before any RTL was written, by readers who
 had only the requirements and the plan and who worked concrete cases through
 it. Every finding came with a failing case, and the plan was fixed before
 design started. A second review of the plan added six cases, which are
-settled in the interface specification. The test column names the test that
-covers each finding, and says "not written yet" until that test is in the
-suite.
+settled in the interface specification. The protocol models later confirmed
+several fixes. Taken out of a model, each of those rules gives a
+counterexample, which is listed beside the finding it confirms, and the model
+rules that no finding covers have a table of their own.
+
+The last column names the top-level tests (from the test list), the unit
+tests and the model runs that cover each case. A test marked as a known
+failure runs in the suite and fails for the reason given in the test list,
+and "not written yet" means no test exists.
 
 Plan review
 -----------
@@ -31,8 +37,10 @@ Plan review
        buffer and holds up only younger requests of its own port to the same
        line. Fill passes and the walker are never held by a request-buffer
        entry.
-     - ``dr01_read_then_write`` (not written yet). Pipeline model run
-       (``make model``).
+     - ``dr01_read_then_write``, slice unit test ``dr1``. Pipeline model,
+       rule ``FILLS_NOT_HELD`` (case 11), and message model, rule
+       ``READS_BLOCK_WRITES`` (case 8). ``dr_model_8`` and ``dr_model_11``
+       (not written yet).
    * - DR-2
      - Dirty line X sits in write-back entry e while e drains. A miss on X
        starts copying from e, but e's last W beat frees it first, victim Y
@@ -40,8 +48,9 @@ Plan review
      - serious
      - An entry being copied has a copy-pending bit and frees only after
        both its W beats and the copy.
-     - ``dr02_write_to_evicting_line`` (not written yet).
-       ``random_traffic`` with memory backpressure (not written yet).
+     - ``dr02_write_to_evicting_line``, ``random_traffic`` with memory
+       backpressure, slice unit test ``dr2``. Message model, rule
+       ``COPY_PENDING_BIT`` (case 5). ``dr_model_5`` (not written yet).
    * - DR-3
      - A partial write miss sends its fill read. A full-line write to the
        same line merges, the line was called complete, and the MSHR was
@@ -50,7 +59,9 @@ Plan review
      - serious
      - A line with a fill requested is complete only when every fill beat
        has arrived.
-     - ``dr03_full_write_into_fetching_mshr`` (not written yet).
+     - ``dr03_full_write_into_fetching_mshr``, slice unit test ``dr3``.
+       Message model, rule ``FULL_WRITE_WAITS_FILL`` (case 7).
+       ``dr_model_7`` (not written yet).
    * - DR-4
      - A WRAP read that starts in the upper half of a line has that line's
        two halves first and last in the burst, so the reorder buffer waited
@@ -58,7 +69,8 @@ Plan review
      - serious
      - A WRAP burst is cut at its wrap point into two INCR pieces before the
        line split.
-     - ``dr04_wrap_offsets`` and ``random_traffic`` (not written yet).
+     - ``dr04_wrap_offsets``, ``random_traffic``, and the WRAP sweep of the
+       port unit testbench.
    * - DR-5
      - With every MSHR busy and the replay queue full, every port stopped,
        hits included, for about 90 cycles.
@@ -66,7 +78,7 @@ Plan review
      - No reservation at issue. Requests stay in their buffers until the
        pipeline accepts them, so a hit passes misses to other lines, and
        the age bound covers fill passes and the walker.
-     - ``load_80`` with its miss-heavy phase (not written yet).
+     - ``load_80`` with its miss-heavy phase (known failure).
    * - DR-6
      - A dirty cap below the slice count gives a per-slice share of zero.
        The partition counted as at its cap forever, and the walker took a
@@ -74,7 +86,9 @@ Plan review
      - serious
      - A zero share means every dirtying write is written through. The
        walker's guaranteed slot needs a nonzero dirty count at the cap.
-     - ``dr06_small_caps`` (not written yet).
+     - ``dr06_small_caps`` (known failure on hit waits), slice unit test
+       ``caps``, throttle unit benches ``part_counters`` and
+       ``maint_ctrl``.
    * - DR-7
      - FLUSH_ALL issued at the cap while writes continue. Once the partition
        fell below the cap the walker lost its slot and ranked last, so the
@@ -82,7 +96,8 @@ Plan review
      - serious
      - A running maintenance operation keeps the walker's guaranteed slot,
        and a power-fail flush ranks directly below fill passes.
-     - ``dr07_flush_at_cap`` (not written yet).
+     - ``dr07_flush_at_cap`` (known failure in the array build), slice unit
+       test ``flush_writes``, throttle unit bench ``maint_ctrl``.
    * - DR-8
      - flush_done waited for an empty write-back path, which never comes
        while written-through writes continue. With no traffic, a partial
@@ -92,8 +107,9 @@ Plan review
      - MSHRs holding written bytes get a flush mark at the start and are
        written through. Done means the walker finished, the marked MSHRs
        retired, and the B of the last write-back queued by then returned.
-     - ``dr08_flush_partial_misses`` and ``dr08_flush_with_writes`` (not
-       written yet).
+     - ``dr08_flush_partial_misses``, ``dr08_flush_with_writes`` (known
+       failure), slice unit test ``flush_pending``. Message model, rule
+       ``FLUSH_HOLDS_WRITES`` (case 1).
    * - DR-9
      - An uncorrectable word lost its mark when its line passed through the
        write-back buffer or an MSHR, and was installed or written to memory
@@ -101,7 +117,7 @@ Plan review
      - serious
      - A poison bit per word in every line buffer, rewritten as
        uncorrectable on install and carried on WUSER and RUSER.
-     - ``dr09_poison`` (not written yet).
+     - ``dr09_poison``, ``dr09_poison_maint``, slice unit test ``errors``.
    * - DR-10
      - A partial write's fill returned an error, nothing was installed, and
        the acknowledged bytes were lost, a drive completion and its event
@@ -109,27 +125,31 @@ Plan review
      - serious
      - The written bytes go to memory with their byte mask as WSTRB, and the
        event follows that write's B.
-     - ``dr10_fill_error_window`` (not written yet).
+     - ``dr10_fill_error_window`` (known failure on ERR_COUNT), slice unit
+       test ``events``.
    * - DR-11
      - A bank map write that held WREADY low could never see an idle cache
        while a write burst was half received, so APB hung.
      - minor
      - Only AWREADY and ARREADY are held.
-     - ``dr11_bankmap_mid_burst`` (not written yet).
+     - ``dr11_bankmap_mid_burst``, ``bankmap_reject``, the bank map case
+       of the register unit testbench.
    * - DR-12
      - A read hit on an idle slice took 11 cycles, because the port released
        a reorder entry only when both beats had arrived.
      - serious
      - The slice returns both beats of a line in consecutive cycles, and the
        entry starts on its first beat.
-     - ``idle_hit_latency`` (not written yet).
+     - ``idle_hit_latency``, slice unit test ``hit_latency``, the read
+       timing check of the port unit testbench.
    * - DR-13
      - At 80% load on R and W, a one-port tag RAM and data array with
        read-merge-write saw 1.0 to 1.2 accesses per cycle per slice.
      - serious
      - Two banks per slice by set bit 0, a write enable per 64-bit word, and
        line state in a 1R1W array.
-     - ``load_80``, reporting each bank's utilization (not written yet).
+     - ``load_80``, reporting each bank's utilization (known failure on hit
+       waits).
    * - DR-14
      - With 2,048 dirty lines per slice packed into a few page colors, the
        walker spent 500 to 900 cycles reading clean sets, and FLUSH_ALL took
@@ -137,7 +157,8 @@ Plan review
      - serious
      - A dirty vector per bank with a two-level find-first, so the walker
        skips clean sets.
-     - ``flush_target`` and ``dr14_flush_packed`` (not written yet).
+     - ``flush_target`` (known failure, 4,680 cycles), ``dr14_flush_packed``,
+       slice unit test ``walk_rate``, throttle unit bench ``dirty_vec``.
    * - DR-15
      - 1,536 completion-queue lines missed on first touch, against the 250
        misses that 99.5% of 50,000 allows.
@@ -145,13 +166,16 @@ Plan review
      - Lines in a window always belong to its partition as stash lines, and
        firmware zeroes each queue with full-line writes when it creates it,
        which installs the lines without a fill.
-     - ``cq_hit_rate`` (not written yet).
+     - ``cq_hit_rate_short`` and ``dr15_cq_zeroing``. The full
+       ``cq_hit_rate`` run is not in the test list.
    * - DR-16
      - Two written-through copies of one line sat in the write-back buffer,
        and a miss copied the older one.
      - minor
      - A miss copies from the youngest matching entry.
-     - ``dr16_youngest_copy`` (not written yet).
+     - ``dr16_youngest_copy``, slice unit tests ``youngest`` and
+       ``youngest_cap``. Message model, rule ``COPY_YOUNGEST`` (case 6).
+       ``dr_model_6`` (not written yet).
 
 Second review
 -------------
@@ -175,7 +199,9 @@ Second review
        are held in the request buffers until every MSHR with written bytes
        has retired and every queued write-back has its B. flush_done then
        rises and the writes are released.
-     - ``sr1_flush_done_pending_write`` (not written yet).
+     - ``sr1_flush_done_pending_write`` (known failure), slice unit tests
+       ``flush_pending`` and ``flush_hold``. Message model, rule
+       ``FLUSH_HOLDS_WRITES`` (case 1). ``dr_model_1`` (not written yet).
    * - SR-2
      - Power fails with 2,048 dirty lines per slice while four ports stream
        full-line write misses. Every fill pass writes through and needs a
@@ -186,7 +212,9 @@ Second review
      - During a power-fail flush the walker has first claim on freed
        write-back entries, and during a software FLUSH_ALL it gets at least
        every second freed entry.
-     - ``sr2_power_fail_under_writes`` (not written yet).
+     - ``sr2_power_fail_under_writes`` (known failure), throttle unit bench
+       ``maint_ctrl``. The models cannot show this, because it is a question
+       of rate.
    * - SR-3
      - A 16-byte write misses and its fill fails, so its bytes wait in a
        write-back entry with a partial mask. A read of the line then copied
@@ -196,7 +224,9 @@ Second review
      - A fill is never copied from an entry with a partial byte mask. The
        miss's fill read waits until that entry's B has returned and then
        reads memory.
-     - ``sr3_fill_error_partial_entry`` (not written yet).
+     - ``sr3_fill_error_partial_entry``, slice unit test ``sr3``. Message
+       model, rule ``COPY_FULL_ONLY`` (case 2). ``dr_model_2`` (not written
+       yet).
    * - SR-4
      - A fill pass for an acknowledged write to a clean set decides in S1 to
        install dirty, and FLUSH_ALL starts the next cycle. The walker's
@@ -207,7 +237,9 @@ Second review
        FLUSH_ALL), and the walker's first find-first waits until every
        operation already in both bank pipelines has finished its state and
        dirty-vector writes.
-     - ``sr4_flush_inflight_dirty`` (not written yet).
+     - ``sr4_flush_inflight_dirty``, throttle unit bench ``maint_ctrl``.
+       Pipeline model, rule ``WALKER_WAITS_FOR_PIPE`` (case 9).
+       ``dr_model_9`` (not written yet).
    * - SR-5
      - With traffic stopped, a partial write still waited for its fill when
        CLEAN_INV of everything started. The fill came back after the walker
@@ -218,7 +250,9 @@ Second review
      - CLEAN_INV marks every MSHR in scope, read-only ones included. A
        marked fill answers its reads, writes its bytes through and installs
        nothing, and the operation waits for every marked MSHR.
-     - ``sr5_clean_inv_outstanding_miss`` (not written yet).
+     - ``sr5_clean_inv_outstanding_miss``, slice unit test ``clean_inv``.
+       Message model, rule ``INV_MARKS_ALL`` (case 3). ``dr_model_3`` (not
+       written yet).
    * - SR-6
      - Port 0 reads two lines with ID 1, the first hitting and the second
        missing. A hit with ID 2 then waits for ID 1's second line, about 60
@@ -229,4 +263,61 @@ Second review
      - R beats of different ARIDs may interleave at the line boundaries of a
        burst, and the beats of one line piece are never split. The load
        test includes multi-line bursts.
-     - ``sr6_burst_interleave`` and ``load_80`` (not written yet).
+     - ``sr6_burst_interleave``, ``load_80`` (known failure), the
+       hit-passes-miss check of the port unit testbench.
+
+Protocol model rules
+--------------------
+
+These rules came out of writing the protocol models, and no review finding
+covers them. Each row is the counterexample that a model gives without the
+rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - PM-1
+     - A dirty line is written back (by CLEAN_INV or an eviction) and its W
+       has left, but memory has not written it when a read of the line
+       misses. The fill read overtakes the write and returns the old line.
+     - serious
+     - A fill read is held while its line is in the write-back buffer or
+       has a write outstanding on the memory port.
+     - Message model (case 4) and pipeline model (case 13), rule
+       ``TRACKER_HOLDS_FILL``. The held-fill phase of the memory port unit
+       testbench. ``dr_model_4`` and ``dr_model_13`` (not written yet).
+   * - PM-2
+     - Two partial writes hit clean lines of different sets in consecutive
+       cycles with one line left under the cap. The count changed only at
+       the state write, so both saw room, and two lines turned dirty.
+     - serious
+     - The dirty count changes with the S1 decision, and each bank's check
+       includes the other bank's decision of the same cycle.
+     - Pipeline model, rule ``COUNT_AT_DECISION`` (case 10). Throttle unit
+       bench ``part_counters``. ``dr_model_10`` (not written yet).
+   * - PM-3
+     - With two write-back entries free, a write hit that will write through
+       and a fill pass that needs two entries issue in consecutive cycles.
+       Both pass a check of free entries, and the fill pass finds one entry
+       in S1.
+     - serious
+     - Write-back entries are reserved at issue for the worst case and
+       returned in S1 when not used.
+     - Pipeline model, rule ``RESERVE_AT_ISSUE`` (case 12). ``dr_model_12``
+       (not written yet).
+   * - PM-4
+     - A read hit is followed one cycle later by a partial write to the same
+       line. The write takes its place in slice order in S1 while the read
+       reads the data array in S2, so the read returns the line with the
+       later write in it.
+     - serious
+     - The set-busy hold keeps an operation on a set from issuing until the
+       earlier operations on it have made their last array write.
+     - Pipeline model, rule ``SET_BUSY`` (case 14). ``dr_model_14`` (not
+       written yet).

@@ -255,9 +255,9 @@ may wait for AW. The port gathers the beats of each line piece and hands the
 line, with its byte mask, to its slice. A line piece that writes all 64 bytes
 is a full-line write and is allocated without a fill read.
 
-B is sent once every line piece of the burst has been accepted by its slice,
-in AW order for each AWID. Bursts with different AWIDs may complete in any
-order.
+B is sent once every line piece of the burst has taken its place in slice
+order (see Where requests meet), in AW order for each AWID. Bursts with
+different AWIDs may complete in any order.
 
 Reads and writes of one port are not ordered against each other. A read is
 sure to see a write only if the write's B was received before the read's AR
@@ -406,12 +406,18 @@ At most one read per ARID is outstanding, and each slice has at most 32 reads
 outstanding. The memory may return R beats of different ARIDs in any order
 and interleaved. Write-backs of one slice share an AWID, so the memory
 completes them in order. A port keeps at most 64 writes outstanding (AW
-accepted and B not yet received). A fill read of a line is issued only after
-the B of every write of that line that the port has already issued, and a
-fill that waits for such a B lets later fills of other lines go first. RREADY
-and BREADY are low in reset and high after it, except that a port drops one
-of them for a few cycles when a run of error responses has filled its queue
-of error events, so that no error is lost.
+accepted and B not yet received).
+
+A fill read is never issued while a write of the same line waits in the
+slice's write-back buffer or is outstanding on the port. When the youngest
+write of the line still in the write-back buffer has all 64 bytes, the miss
+copies it and issues no fill read at all. Otherwise the fill read follows the
+B of the youngest write of the line, and a fill that waits for a B lets later
+fills of other lines go first.
+
+RREADY and BREADY are low in reset and high after it, except that a port drops
+one of them for a few cycles when a run of error responses has filled its
+queue of error events, so that no error is lost.
 
 The W beats of consecutive write-backs follow each other without idle cycles
 when the memory does not stall them.
@@ -519,17 +525,35 @@ Dirty cap and write-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write would make a line dirty when it hits a clean line, or when it
-allocates a line (its bytes are installed with the fill). At that point the
-slice compares the owner's dirty count in the slice with its share of
-PART_DIRTY_CAP. Below the share the line turns dirty. At or above it the line
-stays clean and the whole merged line is written to memory (write-through).
-A write that hits a line that is already dirty changes no count. A share of
-zero writes every such write through. No partition's dirty count can exceed
-its cap.
+allocates a line (its bytes are installed with the fill). The slice then
+compares the owner's dirty count in the slice with its share of
+PART_DIRTY_CAP, for a hit when the write takes its place in slice order and
+for a miss when the fill installs the line. Below the share the line turns
+dirty. At or above it the line stays clean and the whole merged line is
+written to memory (write-through). A write that hits a line that is already
+dirty changes no count. A share of zero writes every such write through.
 
-When the owner's dirty count in a slice reaches its share of PART_HIGH_WM,
-that slice cleans the partition's dirty lines in the background, writing them
-to memory and keeping them valid, until the count is below the share again.
+The count that a write is compared with already includes every earlier
+decision to make a line dirty, even one whose line has not been written yet,
+and the two banks of a slice never both take the last line of a share in the
+same cycle. Two writes therefore never pass the cap together, and no
+partition's dirty count can exceed its cap.
+
+A miss is compared before its victim leaves. When the count is at the share
+and the victim is a dirty line of the same partition, the new line is written
+through even though the eviction frees a line of the share. With a share of
+one, for example, a write miss that evicts the partition's only dirty line in
+the slice sends both lines to memory and leaves no dirty line behind.
+
+Background cleaning starts when the owner's dirty count in a slice reaches its
+share of PART_HIGH_WM. The slice then writes the partition's dirty lines to
+memory, keeping them valid, until the count is below the share again. A
+partition that sits at its cap share with at least one dirty line is cleaned
+in the same way until it is below the cap share, so writes at the cap regain
+room. The walker of each bank does the cleaning, as it does for maintenance
+operations. While a partition with dirty lines is at its cap share, and while
+a maintenance operation runs, the walker gets at least one issue cycle in
+four, whatever the traffic.
 
 Changing a partition at run time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -608,11 +632,17 @@ starts, the slices first switch to write-through for FLUSH_ALL, and then
 mark the misses in flight (MSHRs) in scope. For CLEAN and FLUSH_ALL every
 MSHR that holds written bytes is marked, and when its fill arrives the line
 is installed clean and written to memory. For CLEAN_INV every MSHR in scope
-is marked, reads included. A marked fill answers its reads, writes its
-written bytes to memory and installs nothing. The walker's first step waits
-until every operation already in the slice pipelines has finished its state
-updates. The operation is done when the walker has covered every set, every
-marked MSHR has retired, and every write to memory it caused has its B.
+is marked, reads included. A fill marked by CLEAN_INV answers its reads and
+installs nothing. If its MSHR holds written bytes, the fetched line with
+those bytes merged goes to memory with every strobe high. After a failed fill
+only the written bytes go, with their strobes (see Errors), and an MSHR
+without written bytes writes nothing. The walker's first step waits until
+every operation already in the slice pipelines has finished its state
+updates.
+
+A slice finishes the operation in three steps. Its walkers cover every set,
+then every marked MSHR retires, and then the B returns for every write to
+memory that the slice had queued by that moment, whichever request queued it.
 
 These guarantees follow:
 
@@ -628,20 +658,24 @@ FLUSH_ALL and flush_done
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 FLUSH_ALL ends even while writes continue, because every write that would
-make a line dirty is written through while it runs. Once a slice's walker has
-finished, the slice holds new writes that would make a line dirty in its
-request buffers until every MSHR with written bytes has retired and every
-write-back it queued has its B. Only then does it report its flush done and
-release them. ``flush_done_o`` (and FLUSH_DONE in MAINT_STATUS) rises when
-every slice has reported done, and stays high until the next START.
+make a line dirty is written through while it runs. Once both walkers of a
+slice have finished, no line of the slice is dirty, and the slice holds every
+new write in its request buffers. Reads go on. The slice reports its flush
+done when no MSHR holds written bytes, no write that issued before the hold
+is left in its pipelines, its write-back buffer is empty and every write-back
+has its B. ``flush_done_o`` (and FLUSH_DONE in MAINT_STATUS) rises when every
+slice has reported done, and stays high until the next START. The held
+writes are released in that cycle and not when their own slice is done, so no
+write gets its B between a slice's done and ``flush_done_o``.
 
 When ``flush_done_o`` rises, memory holds every write whose B was received
 before that cycle. A write whose B is still in flight may or may not be in
 memory. After a software FLUSH_ALL the slices leave write-through, and new
 writes make lines dirty again.
 
-During a software FLUSH_ALL the walker gets at least every second
-write-back buffer entry that frees, so continuing writes cannot starve it.
+During a software FLUSH_ALL, while the walker still has a dirty set to
+visit, it gets at least every second write-back buffer entry that frees, so
+continuing writes cannot starve it.
 
 Power failure
 ~~~~~~~~~~~~~
@@ -653,10 +687,17 @@ the flush covers everything. The input is latched, so it has no further
 effect until reset. POWER_FAIL in MAINT_STATUS shows it, and FLUSH_DONE and
 ``flush_done_o`` rise when the flush ends. BUSY and DONE refer only to
 operations started by START. An operation that the power failure replaced
-is reported done when the flush ends. During the flush the walker has first
-claim on every write-back buffer entry that frees. After the flush the
-slices stay in write-through until reset, and a START write answers
-PSLVERR.
+is reported done when the flush ends. While the walker still has a dirty set
+to visit, no other operation takes a write-back buffer entry, so writes and
+misses that need one wait. After the flush the slices stay in write-through
+until reset, and a START write answers PSLVERR.
+
+The system is expected to stop its requests once ``flush_done_o`` rises.
+Requests that still arrive are served in write-through, so no line turns
+dirty, but a write whose B comes after ``flush_done_o`` reaches memory only
+when its write-back ends, which no output shows. A reset then invalidates
+every line without writing anything back, and memory keeps what the flush
+left.
 
 Errors
 ------
@@ -675,8 +716,7 @@ registers if the log holds no earlier error.
      - What the cache does
    * - single-bit data error
      - Correct data, OKAY.
-     - Corrects the data returned and counts every read that corrects it.
-       The stored word is left as it is.
+     - Corrects the data returned. The stored word is left as it is.
    * - double-bit data error or poisoned word
      - SLVERR on every beat of that line's read.
      - Logs it. The word stays poisoned through eviction, write-back and
@@ -700,6 +740,40 @@ registers if the log holds no earlier error.
 A write that overwrites a whole poisoned 64-bit word makes it good again. A
 write of part of a poisoned word leaves it poisoned.
 
+ERR_COUNT counts events, not bits, words or beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Counts one for each
+   * - ERR_COUNT 0 (corrected)
+     - Read of a line from the data array that finds a single-bit error and
+       no uncorrectable word, however many words it corrects. Reads for a
+       request, an eviction, a clean and the merge of a partial write all
+       count.
+   * - ERR_COUNT 1 (uncorrectable)
+     - Read of a line from the data array that finds a double-bit error or
+       a poisoned word, however many such words the line holds. A word that
+       arrives poisoned on RUSER counts only when a later read of the data
+       array finds it.
+   * - ERR_COUNT 2 (tag parity)
+     - Lookup that finds a tag parity error.
+   * - ERR_COUNT 3 (memory read)
+     - Failed fill, although both of its beats may carry the error.
+   * - ERR_COUNT 4 (memory write)
+     - B with SLVERR or DECERR.
+
+For example, a line with one corrected word that is read three times by
+requesters counts three in ERR_COUNT 0, and it counts once more if it is
+later evicted dirty.
+
+The log takes the kind, slice, set and way of the error in ERR_LOG_INFO (set
+and way for data and tag errors only) and the real line address in
+ERR_LOG_ADDR_LO and ERR_LOG_ADDR_HI. For a tag parity error the address is
+rebuilt from the stored tag, which may be the corrupted one, so only the
+slice, set and way are reliable then.
+
 ERR_INJECT places errors for tests. A write arms it, and the next data or tag
 write in the chosen slice flips one bit (DOUBLE low) or two bits (DOUBLE
 high). A data injection corrupts word 0 (bytes 0 to 7) of the line written,
@@ -714,11 +788,16 @@ of ``flush_done_o`` and the power-fail input.
 Where requests meet
 -------------------
 
-The slice of a line is the point of serialization for it. Every line piece
-is performed at its slice as one atomic step, so a read never returns half
-of a write's line piece. Lines of one burst are performed separately. The
-table gives the outcome wherever requests meet, and where it says the order
-is free, the reference model accepts either order and nothing else.
+The slice of a line is the point of serialization for it. A line piece takes
+its place in slice order when the slice's lookup settles it, which means it
+hits, merges into a miss in flight, or allocates an MSHR. A write is accepted
+at that point, and its B can follow. A piece that has to wait (for a free
+MSHR, or behind a miss that holds reads) has no place yet and takes one when
+it is looked up again. Every line piece is performed at its slice as one
+atomic step, so a read never returns half of a write's line piece. Lines of
+one burst are performed separately. The table gives the outcome wherever
+requests meet, and where it says the order is free, the reference model
+accepts either order and nothing else.
 
 .. list-table::
    :header-rows: 1
@@ -744,12 +823,16 @@ is free, the reference model accepts either order and nothing else.
        the same port to that line wait behind it, and other requests pass.
    * - A read and a miss in flight that holds writes of the line
      - The read merges and returns the fetched line with the written bytes.
-   * - A miss and a line under eviction or write-through
-     - The miss returns the latest data. It copies a complete line from the
-       write-back buffer, or, for a partial line, waits for that write's B
-       and reads memory.
-   * - A miss and a write to memory of the same line in flight
-     - The fill read is issued after that write's B.
+   * - A full-line write and a miss in flight that holds only writes of the
+       line
+     - The write merges. A fill read that the miss has requested (because a
+       partial write allocated it) is still issued, even if it has not left
+       yet, and the miss completes only when its beats arrive. The written
+       bytes then replace the fetched ones.
+   * - A miss and a write of the same line on its way to memory
+     - The miss returns the latest data. It copies the line from the
+       write-back buffer or reads memory after the write's B, as the memory
+       port rules say.
    * - More misses than MSHRs
      - The extra requests wait in their request buffers. Hits and requests
        to other lines of the same port pass them.
@@ -759,8 +842,8 @@ is free, the reference model accepts either order and nothing else.
    * - A START while an operation is busy
      - PSLVERR. The running operation is not affected.
    * - FLUSH_ALL and continuing writes
-     - The writes are written through and the flush ends. After the walkers
-       finish, writes that would dirty a line wait until ``flush_done_o``
+     - The writes are written through and the flush ends. After a slice's
+       walkers finish, every write to that slice waits until ``flush_done_o``
        rises.
    * - Power failure during a software operation
      - The operation is replaced by the power-fail flush, which covers

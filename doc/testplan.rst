@@ -133,6 +133,11 @@ Design-review tests
      - A double-bit error injected into a dirty line, which is then evicted,
        refetched, cleaned and written through. Every read of it answers
        SLVERR, and memory holds its poison bit.
+   * - ``dr09_poison_maint``
+     - A poisoned word through CLEAN of a range, eviction and refetch, a
+       write-through at a zero cap and a dirty eviction. Memory holds the
+       word with its poison bit after each, and every read of the line
+       answers SLVERR.
    * - ``dr10_fill_error_window``
      - The memory answers SLVERR to the fill of a partial window write.
        Memory then holds the written bytes, written with partial strobes,
@@ -141,6 +146,11 @@ Design-review tests
      - A bank map write issued between the beats of a write burst, on an
        empty cache (accepted) and on a cache with a valid line (PSLVERR).
        The burst completes in both cases.
+   * - ``dr15_cq_zeroing``
+     - A 4 KiB queue window zeroed with tagged full-line writes, then 256
+       untagged 16-byte completions, each polled after its event. No queue
+       line is fetched from memory, the zeroing gives no pulse, and every
+       poll hits (CNT_READ_HIT 256, CNT_READ_MISS 0).
    * - ``dr14_flush_packed``
      - The flush target with the dirty lines packed into the top eight page
        colors.
@@ -174,8 +184,71 @@ Design-review tests
        read hit with ID 2. ID 2's data returns between ID 1's lines within
        the hit bound.
 
-The cases that the protocol models find are added as directed tests named
-``dr_model_n``, as listed in the protocol models' README.
+Protocol model cases
+--------------------
+
+Each counterexample of the protocol models becomes a directed test. The
+memory model's latency and backpressure are set per test so that the
+requests meet as they did in the model. None of these tests is in the test
+list yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``dr_model_1``
+     - FLUSH_ALL with no dirty line, then a partial write miss with a slow
+       fill. ``flush_done_o`` follows the B of the fill's write-through, and
+       memory equals the model.
+   * - ``dr_model_2``
+     - A partial write miss whose fill gets SLVERR, the memory W channel held
+       off, then a read of the line. The read's AR follows the B and it
+       returns memory merged with the written bytes.
+   * - ``dr_model_3``
+     - A read miss outstanding, then CLEAN_INV of scope all with no other
+       traffic. At DONE no line is valid and a bank map write is accepted.
+   * - ``dr_model_4``
+     - A dirty line written back by CLEAN_INV with its B delayed, then a
+       read miss on it. The AR waits for the B and the read returns the
+       written data.
+   * - ``dr_model_5``
+     - A full-line write miss written through under CLEAN_INV, then a read
+       miss that copies from that entry while its W beats drain. The read
+       returns the written data.
+   * - ``dr_model_6``
+     - Two write-back entries of one line (a marked write-through and a
+       walker write-back) with memory held off, then a read miss. It copies
+       the younger entry.
+   * - ``dr_model_7``
+     - A partial write miss, a full-line write to the line before a long
+       fill, then misses that reuse every MSHR. The data of every line is
+       checked.
+   * - ``dr_model_8``
+     - A read miss, then a write to the line from another port before the
+       fill. The read returns the old line and a later read the new one.
+   * - ``dr_model_9``
+     - FLUSH_ALL started while a fill pass that installs a dirty line is
+       between S1 and S2. At ``flush_done_o`` no line is dirty and memory
+       equals the model.
+   * - ``dr_model_10``
+     - A cap share of one, with writes to clean lines in both banks of a
+       slice in the same cycle and in consecutive cycles. The dirty count
+       never passes the cap.
+   * - ``dr_model_11``
+     - A read miss from one port and a partial write to the same line from
+       another before the fill. Both complete, in that order.
+   * - ``dr_model_12``
+     - Two write-back entries free, then a write-through hit and a fill pass
+       with written bytes and a dirty victim ready in consecutive cycles.
+       The pass waits at issue and nothing is lost.
+   * - ``dr_model_13``
+     - A dirty line evicted with its B delayed, then a read miss on it. The
+       AR waits for the B.
+   * - ``dr_model_14``
+     - A read hit followed in the next cycle by a partial write to the same
+       line from another port. The read returns the line before the write.
 
 Feature tests
 -------------
@@ -207,6 +280,10 @@ Feature tests
    * - ``cap_reject``
      - A cap below a slice's dirty count answers PSLVERR and keeps the old
        cap, under traffic.
+   * - ``event_pulse``
+     - Untagged window writes that hit, miss with a full line and miss
+       partially, in every slice. Each pulses its event once, after which a
+       read returns the written bytes, and tagged writes give no pulse.
    * - ``window_rules``
      - Overlapping windows (the lowest number wins), tagged and untagged
        writes, default partitions, and PSLVERR for a bad size or base.
@@ -217,11 +294,21 @@ Feature tests
    * - ``maint_scopes``
      - CLEAN and CLEAN_INV with scopes all, partition and range, including
        range edges, and START while busy (PSLVERR).
+   * - ``flush_all_dirty``
+     - FLUSH_ALL with 256 dirty lines per slice and no other traffic. Every
+       line is in memory at ``flush_done_o``, the line counts match the
+       model, and MAINT_STATUS shows DONE and FLUSH_DONE. Later writes make
+       lines dirty again, and ``flush_done_o`` stays high until the next
+       START.
    * - ``power_fail_flush``
      - A power failure on a quiet cache. ``flush_done_o`` rises, later
        writes reach memory at once, and START answers PSLVERR until reset.
    * - ``err_single_bit``
      - An injected single-bit error is corrected and counted on every read.
+   * - ``err_double_bit``
+     - An injected double-bit error answers SLVERR on every beat of a full
+       and of a partial read, and is counted and logged with its slice, set,
+       way and address.
    * - ``err_tag_parity``
      - An injected tag error answers SLVERR, invalidates the way and logs
        set and way.
@@ -264,6 +351,9 @@ section of the interface specification, measured as that section defines.
    * - ``cq_hit_rate``
      - ``cq_read_hit_rate``
      - The completion-queue setup of the specification, 50,000 completions.
+   * - ``cq_hit_rate_short``
+     - ``cq_read_hit_rate``
+     - The same setup with 5,000 completions, for the regular test list.
    * - ``flush_target``
      - ``flush_all_cycles``
      - Array build only. The specification's flush setup, with the dirty
@@ -347,8 +437,9 @@ Cover points
      - A dirtying write is written through at the cap.
    * - ``zero_share``
      - A write of a partition whose cap share is zero.
-   * - ``high_watermark_clean``
-     - The walker cleans a partition in the background.
+   * - ``high_watermark_clean``, ``cap_clean``
+     - The walker cleans a partition in the background, started by the high
+       watermark or by a partition at its cap with dirty lines.
    * - ``stash_install``, ``stash_over_limit``
      - A stash line is installed in a stash way, or as ordinary past the
        limit.
