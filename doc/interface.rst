@@ -519,7 +519,9 @@ Each slice counts, per owner partition, its valid, dirty and stash lines, and
 enforces a share of each limit. The share is the register value shifted right
 by log2 of the number of slices (by 2 in the array build and by 1 in the
 edge build), so the sum over slices never passes the limit. The CNT_VALID,
-CNT_DIRTY and CNT_STASH registers read the sums over the slices.
+CNT_DIRTY and CNT_STASH registers read the sums over the slices. A write miss
+is counted from the cycle its line is installed, which is a few cycles after
+its B for a full-line write and after the fill for a partial one.
 
 Dirty cap and write-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -547,13 +549,13 @@ the slice sends both lines to memory and leaves no dirty line behind.
 
 Background cleaning starts when the owner's dirty count in a slice reaches its
 share of PART_HIGH_WM. The slice then writes the partition's dirty lines to
-memory, keeping them valid, until the count is below the share again. A
-partition that sits at its cap share with at least one dirty line is cleaned
-in the same way until it is below the cap share, so writes at the cap regain
-room. The walker of each bank does the cleaning, as it does for maintenance
-operations. While a partition with dirty lines is at its cap share, and while
-a maintenance operation runs, the walker gets at least one issue cycle in
-four, whatever the traffic.
+memory, keeping them valid, until the count is below the share again. The
+walker of each bank does the cleaning, as it does for maintenance operations.
+While it cleans a partition that is at its cap share, and while a maintenance
+operation runs, the walker gets at least one issue cycle in four, whatever the
+traffic. A partition at its cap whose watermark share is above its cap share
+is not cleaned. Its writes that would make a line dirty are written through
+until its dirty lines leave by eviction or a maintenance operation.
 
 Changing a partition at run time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -660,7 +662,7 @@ FLUSH_ALL and flush_done
 FLUSH_ALL ends even while writes continue, because every write that would
 make a line dirty is written through while it runs. Once both walkers of a
 slice have finished, no line of the slice is dirty, and the slice holds every
-new write in its request buffers. Reads go on. The slice reports its flush
+new write that would make a line dirty in its request buffers. Reads go on. The slice reports its flush
 done when no MSHR holds written bytes, no write that issued before the hold
 is left in its pipelines, its write-back buffer is empty and every write-back
 has its B. ``flush_done_o`` (and FLUSH_DONE in MAINT_STATUS) rises when every

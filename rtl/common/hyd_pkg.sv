@@ -256,6 +256,7 @@ package hyd_pkg;
     hyd_maint_cmd_t maint;
     hyd_inject_cmd_t inject;
     logic hold_requests;
+    logic flush_done;
   } hyd_reg_cfg_t;
 
   // Port to slice line request

@@ -778,6 +778,7 @@ module hyd_regs #(
     reg_cfg_o.maint = maint_q;
     reg_cfg_o.inject = inject_q;
     reg_cfg_o.hold_requests = hold_q;
+    reg_cfg_o.flush_done = flush_done;
   end
 
   always_comb begin

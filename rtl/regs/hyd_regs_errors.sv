@@ -155,8 +155,15 @@ module hyd_regs_errors #(
   end
 
   logic [RegDataWidth-1:0] irq_enable_q;
+  logic [RegDataWidth-1:0] irq_enable_d;
   logic [RegDataWidth-1:0] irq_status_q;
+  logic [RegDataWidth-1:0] irq_status_d;
   logic irq_q;
+
+  // The output follows the registers in the same cycle, so a cleared status
+  // drops irq_o as it reads back clear
+  assign irq_enable_d = irq_enable_we_i ? (irq_enable_i & IrqEnableRwMask) : irq_enable_q;
+  assign irq_status_d = ((irq_status_q & ~irq_clear_i) | irq_set) & IrqStatusW1cMask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,11 +171,9 @@ module hyd_regs_errors #(
       irq_status_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      if (irq_enable_we_i) begin
-        irq_enable_q <= irq_enable_i & IrqEnableRwMask;
-      end
-      irq_status_q <= ((irq_status_q & ~irq_clear_i) | irq_set) & IrqStatusW1cMask;
-      irq_q <= |(irq_status_q & irq_enable_q);
+      irq_enable_q <= irq_enable_d;
+      irq_status_q <= irq_status_d;
+      irq_q <= |(irq_status_d & irq_enable_d);
     end
   end
 

@@ -5,8 +5,9 @@
 // its entry and tries again later, and only younger entries of the same port to
 // the same line wait behind it. Every cycle one operation is chosen among the
 // entries, the fill pass offered by the MSHRs and the walker, by round robin
-// with an age bound; a request can issue in the cycle it arrives. Operations
-// that may write a line into the write-back buffer reserve an entry at issue.
+// with an age bound; a request can issue in the cycle it arrives. A fill pass
+// goes ahead of the rotation, behind aged entries only. Operations that may
+// write a line into the write-back buffer reserve an entry at issue.
 module hyd_bank_issue
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -32,6 +33,7 @@ module hyd_bank_issue
     input  logic                                walk_slot_i,
     input  logic                                walk_urgent_i,
     input  logic                                wbb_ok_i,
+    input  logic                                wbb_spare_i,
     input  logic                                wbb_walker_first_i,
     output logic                                wbb_want_o,
     output logic                                wbb_reserve_o,
@@ -138,7 +140,6 @@ module hyd_bank_issue
   logic [NumEntries-1:0] view_full;
   logic [NumEntries-1:0] view_blocked;
   logic [NumEntries-1:0] view_reserve;
-  logic walker_wants;
   logic wbb_ok_other;
   logic [NumCand-1:0] candidate;
   logic [NumCand-1:0] eligible;
@@ -232,9 +233,10 @@ module hyd_bank_issue
   assign state0_busy = hazard_q[2].valid && (hazard_q[2].op != OpInit);
 
   // Write-back buffer entries: while the walker has first claim, the others
-  // leave freed entries to it
-  assign walker_wants = walk_valid_i && (walk_op_i == OpWalk);
-  assign wbb_ok_other = wbb_ok_i && !(wbb_walker_first_i && walker_wants);
+  // take an entry only when one per bank is left over for it. Waiting for the
+  // walker to ask is not enough, because between two of its operations the
+  // others would take every entry that frees.
+  assign wbb_ok_other = wbb_walker_first_i ? wbb_spare_i : wbb_ok_i;
 
   // Candidates and their hold rules, before the write-back buffer check
   always_comb begin
@@ -286,6 +288,9 @@ module hyd_bank_issue
     end
   end
 
+  // A fill pass is urgent because its writes already have their B. Left in the
+  // rotation it trails a stream of new requests by many cycles, and the line
+  // counts lag the acknowledged writes.
   hyd_rr_arb #(
       .N(NumCand),
       .AgeLimit(AgeLimit)
@@ -293,7 +298,7 @@ module hyd_bank_issue
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(eligible),
-      .urgent_i(NumCand'(walk_urgent_i) << FillCand),
+      .urgent_i(NumCand'(1) << FillCand),
       .advance_i(grant_valid),
       .grant_o(),
       .grant_idx_o(grant_idx),

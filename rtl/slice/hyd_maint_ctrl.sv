@@ -6,9 +6,11 @@
 // and dirty-mark writes, and only then release the walkers. Once both walkers
 // have finished, we wait for the marked MSHRs (for FLUSH_ALL every MSHR holding
 // written bytes, with dirtying writes held at issue) and then for the B of the
-// last write-back queued by that point, and report the operation done. A power
-// failure replaces a running operation with FLUSH_ALL and leaves the slice in
-// write-through until reset.
+// last write-back queued by that point, and report the operation done. After
+// FLUSH_ALL we keep holding those writes until every slice has reported done,
+// because a write released early in one slice could get its B before the
+// block's flush_done rises. A power failure replaces a running operation with
+// FLUSH_ALL and leaves the slice in write-through until reset.
 //
 // The walkers start on walk_start_o with cmd_o and pulse walk_done_i at the end
 // of their pass. A retiring MSHR's write-back must show in wb_queued_i by the
@@ -26,6 +28,7 @@ module hyd_maint_ctrl
     input hyd_maint_cmd_t maint_i,
     input logic           power_fail_i,
     input logic           init_done_i,
+    input logic           flush_release_i,
 
     // Operations in S1 to S4 of each bank
     input logic [BanksPerSlice-1:0][PipeStages-1:0] stage_valid_i,
@@ -72,7 +75,8 @@ module hyd_maint_ctrl
     StDrain,
     StWalk,
     StSettle,
-    StWaitB
+    StWaitB,
+    StHold
   } state_e;
 
   state_e state_q;
@@ -155,6 +159,11 @@ module hyd_maint_ctrl
       end
       StWaitB: begin
         if (wb_all_acked) begin
+          state_d = flush_q ? StHold : StIdle;
+        end
+      end
+      StHold: begin
+        if (flush_release_i) begin
           state_d = StIdle;
         end
       end
@@ -238,6 +247,11 @@ module hyd_maint_ctrl
         end
         software_pending_q <= 1'b0;
         flush_done_q <= flush_q;
+        if (!flush_q) begin
+          write_through_q <= power_failed_q;
+        end
+      end
+      if ((state_q == StHold) && flush_release_i && !begin_op) begin
         write_through_q <= power_failed_q;
       end
     end
@@ -248,7 +262,8 @@ module hyd_maint_ctrl
   assign mark_o = state_q == StMark;
   assign mark_reads_o = cmd_q.op == MaintCleanInv;
   assign write_through_o = write_through_q;
-  assign hold_writes_o = flush_q && ((state_q == StSettle) || (state_q == StWaitB));
+  assign hold_writes_o = flush_q &&
+      ((state_q inside {StSettle, StWaitB}) || ((state_q == StHold) && !flush_release_i));
   assign walk_slot_o = (slot_q == '0) && ((state_q == StWalk) || dirty_nonzero_at_cap_i);
   assign walk_urgent_o = power_failed_q && (state_q == StWalk);
   assign wbb_walker_first_o = (state_q == StWalk) && flush_q && (power_failed_q || walker_turn_q);
@@ -263,7 +278,7 @@ module hyd_maint_ctrl
   default disable iff (!rst_ni);
 
   // Software starts arrive only while idle
-  assert property (maint_i.start && !power_failed_q |-> state_q == StIdle)
+  assert property (maint_i.start && !power_failed_q |-> state_q inside {StIdle, StHold})
   else $error("hyd_maint_ctrl: START while an operation runs");
 
   // The walkers start only after the pipelines drained

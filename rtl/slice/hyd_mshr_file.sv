@@ -11,8 +11,7 @@ module hyd_mshr_file
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
 #(
-    parameter hyd_cfg_t Cfg = HydArrayCfg,
-    parameter int unsigned SliceId = 0
+    parameter hyd_cfg_t Cfg = HydArrayCfg
 ) (
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
@@ -50,7 +49,6 @@ module hyd_mshr_file
     output logic           [    PortIdWidth-1:0]                    rsp_port_o,
     output hyd_rsp_line_t                                           rsp_line_o,
     input  logic           [Cfg.NumReqPorts-1:0]                    rsp_pop_i,
-    output hyd_err_event_t                                          err_o,
     output logic                                                    idle_o
 );
 
@@ -58,7 +56,6 @@ module hyd_mshr_file
   localparam int unsigned IdxBits = $clog2(NumMshrs);
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
-  localparam int unsigned SetBits = $clog2(Cfg.SetsPerSlice);
   localparam int unsigned CreditWidth = $clog2(MshrRspDepth + 1);
   localparam int unsigned AgeWidth = $clog2(AgeLimit + 1);
 
@@ -666,16 +663,6 @@ module hyd_mshr_file
       .read_written_i (written_q[IdxBits'(buf_read_idx_q)]),
       .read_data_o    (buf_read_data)
   );
-
-  // Fill error log
-  always_comb begin
-    err_o = '0;
-    err_o.valid = fill_beat_valid_i && fill_beat_i.err && !fill_err_q[IdxBits'(fill_beat_i.mshr)];
-    err_o.kind = ErrFillResp;
-    err_o.slice = SliceIdWidth'(SliceId);
-    err_o.set = SetIdxWidth'(line_q[IdxBits'(fill_beat_i.mshr)][SliceBits+:SetBits]);
-    err_o.line = line_unhash(line_q[IdxBits'(fill_beat_i.mshr)], reg_cfg_i.bankmap);
-  end
 
   assign idle_o = (valid_q == '0) && !ar_valid_q && !rsp_valid_q;
 

@@ -42,7 +42,9 @@ module hyd_slice
   localparam int unsigned NumWbb = Cfg.NumWbbEntries;
   localparam int unsigned NumMshrs = Cfg.NumMshrs;
   localparam int unsigned BankSetBits = $clog2(Cfg.SetsPerSlice) - 1;
-  localparam int unsigned NumErrSources = 2 * BanksPerSlice + 1;
+  // A failed fill is logged by the memory port alone, which holds its R channel
+  // rather than lose an event
+  localparam int unsigned NumErrSources = 2 * BanksPerSlice;
 
   // Walker and maintenance
   logic [BanksPerSlice-1:0] walk_valid;
@@ -83,7 +85,8 @@ module hyd_slice
   logic [BanksPerSlice-1:0] stash_grant;
   logic [NumPartitions-1:0] at_cap;
   logic [NumPartitions-1:0] above_high_wm;
-  logic dirty_nonzero_at_cap;
+  logic clean_at_cap_q;
+  logic flush_release_q;
   hyd_part_count_t [NumPartitions-1:0] part_count;
   logic slice_empty;
 
@@ -123,6 +126,7 @@ module hyd_slice
   logic [BanksPerSlice-1:0] wbb_reserve;
   logic [BanksPerSlice-1:0] wbb_want;
   logic [BanksPerSlice-1:0] wbb_reserve_ok;
+  logic [BanksPerSlice-1:0] wbb_spare_ok;
   logic [BanksPerSlice-1:0] wbb_pass_end;
   logic [BanksPerSlice-1:0] wbb_write;
   hyd_wb_line_t [BanksPerSlice-1:0] wbb_line;
@@ -206,6 +210,7 @@ module hyd_slice
       .maint_i(reg_cfg_i.maint),
       .power_fail_i(power_fail_i),
       .init_done_i(init_done),
+      .flush_release_i(flush_release_q),
       .stage_valid_i(stage_valid),
       .walk_start_o(walk_start),
       .cmd_o(maint_cmd),
@@ -218,7 +223,7 @@ module hyd_slice
       .wb_acked_i(wb_done_count),
       .wbb_take_walker_i(|(wbb_reserve & walk_issue)),
       .wbb_take_other_i(|(wbb_reserve & ~walk_issue)),
-      .dirty_nonzero_at_cap_i(dirty_nonzero_at_cap),
+      .dirty_nonzero_at_cap_i(clean_at_cap_q),
       .write_through_o(write_through),
       .hold_writes_o(hold_writes),
       .walk_slot_o(walk_slot),
@@ -249,16 +254,32 @@ module hyd_slice
       .at_cap_o(at_cap),
       .above_high_wm_o(above_high_wm),
       .stash_full_o(),
-      .dirty_nonzero_at_cap_o(dirty_nonzero_at_cap),
+      .dirty_nonzero_at_cap_o(),
       .count_o(part_count),
       .empty_o(slice_empty)
   );
 
-  // Background cleaning: above the high watermark, or at the cap with dirty lines
-  always_comb begin
-    for (int unsigned part = 0; part < NumPartitions; part++) begin
-      clean_parts[part] = above_high_wm[part] ||
-          (at_cap[part] && (part_count[part].dirty_lines != '0));
+  // The block's flush_done comes from the registers across the die, so it is
+  // registered before it releases the held writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_release_q <= 1'b0;
+    end else begin
+      flush_release_q <= reg_cfg_i.flush_done;
+    end
+  end
+
+  // Background cleaning from the high watermark only. A partition at its cap but
+  // below its watermark is written through and keeps its dirty lines.
+  assign clean_parts = above_high_wm;
+
+  // The walker's guaranteed slot while it cleans a partition at its cap, taken a
+  // cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_at_cap_q <= 1'b0;
+    end else begin
+      clean_at_cap_q <= |(above_high_wm & at_cap);
     end
   end
 
@@ -322,6 +343,7 @@ module hyd_slice
         .walk_slot_i(walk_slot),
         .walk_urgent_i(walk_urgent),
         .wbb_ok_i(wbb_reserve_ok[bank]),
+        .wbb_spare_i(wbb_spare_ok[bank]),
         .wbb_walker_first_i(wbb_walker_first),
         .wbb_want_o(wbb_want[bank]),
         .wbb_reserve_o(wbb_reserve[bank]),
@@ -451,8 +473,7 @@ module hyd_slice
   end
 
   hyd_mshr_file #(
-      .Cfg(Cfg),
-      .SliceId(SliceId)
+      .Cfg(Cfg)
   ) u_mshr_file (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -490,7 +511,6 @@ module hyd_slice
       .rsp_port_o(mshr_rd_port),
       .rsp_line_o(mshr_rd_line),
       .rsp_pop_i(mshr_rd_pop),
-      .err_o(err_events[2*BanksPerSlice]),
       .idle_o(mshr_idle)
   );
 
@@ -513,8 +533,9 @@ module hyd_slice
       .copy_data_o(copy_data),
       .copy_poison_o(copy_poison),
       .reserve_i(wbb_reserve),
-      .bank0_wants_i(wbb_want[0]),
+      .wants_i(wbb_want),
       .reserve_ok_o(wbb_reserve_ok),
+      .spare_ok_o(wbb_spare_ok),
       .pass_end_i(wbb_pass_end),
       .write_i(wbb_write),
       .line_i(wbb_line),

@@ -4,7 +4,9 @@
 // the passes of maintenance operations and the background cleaner. CLEAN and
 // FLUSH_ALL passes and the cleaner jump between marked sets through the bank's
 // dirty vector, and CLEAN_INV visits every set. Each walker operation handles
-// one way, and S1 tells us whether the set needs another visit.
+// one way, and S1 tells us whether the set needs another visit. We ask for the
+// next marked set as soon as we enter a set, so the answer is waiting when the
+// set is finished and the walker moves on without a gap.
 module hyd_walker
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -50,8 +52,8 @@ module hyd_walker
     StWaitFeedback
   } state_e;
 
-  logic [BanksPerSlice-1:0] walk_active;
   logic [BanksPerSlice-1:0] bank_init_q;
+  logic [BanksPerSlice-1:0] walk_active;
   logic init_done_q;
 
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank
@@ -69,6 +71,17 @@ module hyd_walker
     logic find;
     logic [BankSetBits-1:0] find_start_q;
     logic [BankSetBits-1:0] find_start_d;
+    logic prefetch_q;
+    logic prefetch_d;
+    logic [1:0] live_q;
+    logic cancel;
+    logic next_valid_q;
+    logic next_found_q;
+    logic [BankSetBits-1:0] next_set_q;
+    logic answer;
+    logic take;
+    logic answer_found;
+    logic [BankSetBits-1:0] answer_set;
     logic result_valid;
     logic result_found;
     logic [BankSetBits-1:0] result_set;
@@ -94,7 +107,12 @@ module hyd_walker
     );
 
     assign start_background = !maint_busy_i && !pending_q && (clean_parts_i != '0) && any_marked;
-    assign stop_background  = background_q && maint_busy_i;
+    assign stop_background = background_q && maint_busy_i;
+
+    // Answer of the query in flight, or the one kept from earlier in this set
+    assign answer = next_valid_q || (live_q[1] && result_valid);
+    assign answer_found = next_valid_q ? next_found_q : result_found;
+    assign answer_set = next_valid_q ? next_set_q : result_set;
 
     // Pass sequence
     always_comb begin
@@ -103,6 +121,8 @@ module hyd_walker
       background_d = background_q;
       sequential_d = sequential_q;
       find_start_d = find_start_q;
+      prefetch_d = 1'b0;
+      take = 1'b0;
       pass_end = 1'b0;
       unique case (state_q)
         StInit: begin
@@ -131,11 +151,14 @@ module hyd_walker
           state_d = stop_background ? StIdle : StWaitFind;
         end
         StWaitFind: begin
-          if (result_valid) begin
+          if (answer) begin
+            take = 1'b1;
             if (stop_background) begin
               state_d = StIdle;
-            end else if (result_found) begin
-              set_d   = result_set;
+            end else if (answer_found) begin
+              set_d = answer_set;
+              find_start_d = answer_set + 1'b1;
+              prefetch_d = answer_set != LastSet;
               state_d = StIssue;
             end else begin
               pass_end = !background_q;
@@ -162,9 +185,17 @@ module hyd_walker
             end else if (sequential_q) begin
               set_d   = set_q + 1'b1;
               state_d = StIssue;
+            end else if (answer && answer_found) begin
+              take = 1'b1;
+              set_d = answer_set;
+              find_start_d = answer_set + 1'b1;
+              prefetch_d = answer_set != LastSet;
+              state_d = StIssue;
+            end else if (answer) begin
+              pass_end = !background_q;
+              state_d  = StIdle;
             end else begin
-              find_start_d = set_q + 1'b1;
-              state_d = StFind;
+              state_d = StWaitFind;
             end
           end
         end
@@ -175,7 +206,10 @@ module hyd_walker
       end
     end
 
-    assign find = state_q == StFind;
+    assign find   = (state_q == StFind) || prefetch_q;
+
+    // Answers of queries dropped by an abort are ignored
+    assign cancel = state_d inside {StIdle, StFind};
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -186,12 +220,26 @@ module hyd_walker
         pending_q <= 1'b0;
         done_q <= '0;
         find_start_q <= '0;
+        prefetch_q <= 1'b0;
+        live_q <= '0;
+        next_valid_q <= 1'b0;
+        next_found_q <= 1'b0;
+        next_set_q <= '0;
       end else begin
         state_q <= state_d;
         set_q <= set_d;
         background_q <= background_d;
         sequential_q <= sequential_d;
         find_start_q <= find_start_d;
+        prefetch_q <= prefetch_d && (state_d == StIssue);
+        live_q <= cancel ? '0 : {live_q[0], find};
+        if (cancel || take) begin
+          next_valid_q <= 1'b0;
+        end else if (live_q[1] && result_valid) begin
+          next_valid_q <= 1'b1;
+          next_found_q <= result_found;
+          next_set_q   <= result_set;
+        end
         done_q <= {done_q[DoneDelay-2:0], pass_end};
         if (walk_start_i) begin
           pending_q <= 1'b1;

@@ -32,8 +32,9 @@ module hyd_wbb
     output logic         [LineDataWidth-1:0]                        copy_data_o,
     output logic         [ WordsPerLine-1:0]                        copy_poison_o,
     input  logic         [BanksPerSlice-1:0]                        reserve_i,
-    input  logic                                                    bank0_wants_i,
+    input  logic         [BanksPerSlice-1:0]                        wants_i,
     output logic         [BanksPerSlice-1:0]                        reserve_ok_o,
+    output logic         [BanksPerSlice-1:0]                        spare_ok_o,
     input  logic         [BanksPerSlice-1:0]                        pass_end_i,
     input  logic         [BanksPerSlice-1:0]                        write_i,
     input  hyd_wb_line_t [BanksPerSlice-1:0]                        line_i,
@@ -52,6 +53,7 @@ module hyd_wbb
   localparam int unsigned NumHalves = 2;
   localparam int unsigned RowBits = IdxBits - 1;
   localparam int unsigned ReadAhead = 2;
+  localparam int unsigned WalkerKeep = BanksPerSlice;
 
   // Line data of one entry
   typedef struct packed {
@@ -111,17 +113,36 @@ module hyd_wbb
     end
   end
 
-  // Entries promised to fill passes in flight
+  // Entries promised to operations in flight. When both banks want the last
+  // free entry they take turns, so a full buffer does not starve one bank's
+  // walker and leave the other to finish the flush alone.
+  logic one_left;
+  logic turn_q;
+
   assign available = RsvWidth'(NumWbb) - RsvWidth'(used_q) - reserved_q;
-  assign reserve_ok_o[0] = available >= RsvWidth'(1);
-  assign reserve_ok_o[1] = available >= RsvWidth'(bank0_wants_i ? 2 : 1);
+  assign one_left = (&wants_i) && (available == RsvWidth'(1));
+  assign reserve_ok_o[0] = (available >= RsvWidth'(1)) && !(one_left && turn_q);
+  assign reserve_ok_o[1] = (available >= RsvWidth'(1)) && !(one_left && !turn_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= 1'b0;
+    end else if (one_left) begin
+      turn_q <= !turn_q;
+    end
+  end
+
+  // Room beyond one entry per bank, which is kept for the walker when it has
+  // first claim
+  assign spare_ok_o[0] = available >= RsvWidth'(WalkerKeep + 1);
+  assign spare_ok_o[1] = available >= RsvWidth'(wants_i[0] ? WalkerKeep + 2 : WalkerKeep + 1);
 
   // New entries in allocation order, bank 0 first
-  assign write_idx[0] = alloc_ptr_q;
-  assign write_idx[1] = alloc_ptr_q + IdxBits'(write_i[0]);
-  assign write_seq[0] = alloc_seq_q;
-  assign write_seq[1] = alloc_seq_q + WbSeqWidth'(write_i[0]);
-  assign write_count = 2'(write_i[0]) + 2'(write_i[1]);
+  assign write_idx[0]  = alloc_ptr_q;
+  assign write_idx[1]  = alloc_ptr_q + IdxBits'(write_i[0]);
+  assign write_seq[0]  = alloc_seq_q;
+  assign write_seq[1]  = alloc_seq_q + WbSeqWidth'(write_i[0]);
+  assign write_count   = 2'(write_i[0]) + 2'(write_i[1]);
 
   // Line data RAMs, even entries in half 0 and odd entries in half 1
   logic [NumHalves-1:0] ram_we;

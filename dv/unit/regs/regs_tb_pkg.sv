@@ -984,8 +984,8 @@ package regs_tb_pkg;
       check(vif.irq, "irq raised by a memory write error at reset enables");
 
       // Clearing the enabled bit drops irq, the corrected bit is not enabled
+      // irq falls as the status bit reads back clear, with no cycle of lag
       write_ok("IRQ_STATUS", 0, regmap.find("IRQ_STATUS", "WRITE").mask());
-      cycles(2);
       check(!vif.irq, "irq falls once the enabled status is cleared");
       write_ok("IRQ_ENABLE", 0, regmap.find("IRQ_ENABLE", "CORRECTED").mask());
       cycles(2);

@@ -53,6 +53,10 @@ runs=(
   "reduced - stash 1 0"
   "reduced - watermark 1 0"
   "reduced - youngest_cap 1 0"
+  "reduced - flush_hold 1 0"
+  "reduced - walk_rate 1 0"
+  "reduced - cap_keep 1 0"
+  "reduced - count_lag 1 0"
   "reduced - random 1 1500"
   "reduced - random 2 1500"
   "reduced - random 3 1500"
@@ -61,6 +65,7 @@ runs=(
   "array SLICE_TB_ARRAY random 1 400"
   "array SLICE_TB_ARRAY caps 1 0"
   "array SLICE_TB_ARRAY flush_writes 1 0"
+  "array SLICE_TB_ARRAY walk_rate 1 0"
   "edge SLICE_TB_EDGE hit_latency 1 0"
   "edge SLICE_TB_EDGE random 1 400"
   "edge SLICE_TB_EDGE caps 1 0"
@@ -88,7 +93,7 @@ log=$out/verilator-build.log
 if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -f dv/unit/slice/slice_tb.f --top-module hyd_slice_tb -Mdir "$obj" > "$log" 2>&1; then
-  for run in "hit_latency 1 0" "dr1 1 0" "dr2 1 0" "dr3 1 0" "sr3 1 0" "errors 1 0" "noway 1 0" "youngest 1 0" "caps 1 0" "flush_pending 1 0" "flush_writes 1 0" "clean_inv 1 0" "clean_scope 1 0" "power_fail 1 0" "events 1 0" "stash 1 0" "watermark 1 0" "youngest_cap 1 0" "random 1 1000"; do
+  for run in "hit_latency 1 0" "dr1 1 0" "dr2 1 0" "dr3 1 0" "sr3 1 0" "errors 1 0" "noway 1 0" "youngest 1 0" "caps 1 0" "flush_pending 1 0" "flush_writes 1 0" "clean_inv 1 0" "clean_scope 1 0" "power_fail 1 0" "events 1 0" "stash 1 0" "watermark 1 0" "youngest_cap 1 0" "flush_hold 1 0" "walk_rate 1 0" "cap_keep 1 0" "count_lag 1 0" "random 1 1000"; do
     set -- $run
     test=$1 seed=$2 requests=$3
     runlog=$out/verilator-$test-$seed.log

@@ -58,6 +58,13 @@ module hyd_slice_tb;
   flat_model model;
   mem_agent memory;
   port_agent ports[NumPorts];
+  bit withhold_release;
+
+  // The registers raise the block's flush_done a cycle after every slice has
+  // reported its own, here the only one
+  always @(posedge clk) begin
+    tb_if.reg_cfg.flush_done <= tb_if.status.flush_done && !withhold_release;
+  end
   longint cycle;
   bit running;
   int failures;
@@ -449,8 +456,9 @@ module hyd_slice_tb;
       $error("SR-3: read did not return memory merged with the written bytes");
       failures++;
     end
-    if (err_seen[int'(ErrFillResp)] == 0) begin
-      $error("SR-3: fill error not logged");
+    // The memory port logs a failed fill, so the slice must not count it again
+    if (err_seen[int'(ErrFillResp)] != 0) begin
+      $error("SR-3: the slice reported the failed fill as well as the memory port");
       failures++;
     end
     if (memory.partial_write_backs == 0) begin
@@ -630,6 +638,7 @@ module hyd_slice_tb;
   initial begin
     int requests;
     failures = 0;
+    withhold_release = 0;
     copies = 0;
     merges = 0;
     waits_mshr = 0;
@@ -691,6 +700,10 @@ module hyd_slice_tb;
       "stash": test_stash();
       "watermark": test_watermark();
       "youngest_cap": test_youngest_cap();
+      "flush_hold": test_flush_hold();
+      "walk_rate": test_walk_rate();
+      "cap_keep": test_cap_keep();
+      "count_lag": test_count_lag();
       default: begin
         $error("unknown test %s", test_name);
         failures++;

@@ -586,3 +586,119 @@
     end
     if (copies == 0) fail_check("the miss did not copy from the write-back buffer");
   endtask
+
+  // The slice holds dirtying writes after its own flush until the block's flush_done
+  task automatic test_flush_hold();
+    line_t pool[$];
+    line_op ops[$];
+    line_op late;
+    line_t late_line;
+    longint at;
+    make_pool(pool, 2, 4, 2);
+    foreach (pool[k]) ops.push_back(queue_write(k % NumPorts, pool[k], '1, random_data()));
+    foreach (ops[k]) wait_op(ops[k]);
+    wait_idle();
+    withhold_release = 1;
+    start_maint(MaintFlushAll);
+    wait_done(1, FlushBound, at);
+    late_line = make_line(700, 9);
+    late = queue_write(0, late_line, 64'h00ff, random_data());
+    pool.push_back(late_line);
+    wait_cycles(80);
+    if (late.done) fail_check("write acknowledged before the block's flush_done rose");
+    if (!tb_if.status.flush_done) fail_check("the slice withdrew its flush done while held");
+    withhold_release = 0;
+    wait_op(late);
+    wait_idle();
+    if (dirty_count(0) != 1) fail_check("the write released after the flush did not dirty its line");
+    start_maint(MaintFlushAll);
+    wait_done(1, FlushBound, at);
+    wait_idle();
+    compare_memory(pool);
+  endtask
+
+  // FLUSH_ALL with two dirty lines in every set: the walker moves between sets without a gap
+  task automatic test_walk_rate();
+    line_t lines[$];
+    line_op ops[$];
+    longint at;
+    longint start_cycle;
+    int took;
+    int bound;
+    for (int set = 0; set < Cfg.SetsPerSlice; set++) begin
+      for (int t = 0; t < 2; t++) lines.push_back(make_line(1800 + t, set));
+    end
+    foreach (lines[k]) ops.push_back(queue_write(k % NumPorts, lines[k], '1, random_data()));
+    foreach (ops[k]) wait_op(ops[k], 50000);
+    wait_idle();
+    memory.min_latency = 4;
+    memory.max_latency = 4;
+    memory.wb_ready_pct = 100;
+    start_cycle = cycle;
+    start_maint(MaintFlushAll);
+    wait_done(1, FlushBound, at);
+    took = int'(at - start_cycle);
+    // Each bank cleans a set of two dirty lines in six cycles: four for the
+    // set hazard between them and two to enter the next set
+    bound = 3 * lines.size() / 2 + 60;
+    $display("MEASURE slice_walk_rate_cycles %0d for %0d lines, bound %0d", took, lines.size(),
+             bound);
+    if (took > bound) fail_check($sformatf("FLUSH_ALL took %0d cycles, bound %0d", took, bound));
+    wait_idle();
+    compare_memory(lines);
+  endtask
+
+  // A partition at its cap but below its watermark keeps its dirty lines and
+  // writes the rest through; only the watermark starts the cleaner
+  task automatic test_cap_keep();
+    line_t lines[$];
+    line_op ops[$];
+    longint at;
+    int share = 2;
+    int write_backs_before;
+    tb_if.reg_cfg.part[0].dirty_cap = LineCountWidth'(share << SliceShift);
+    write_backs_before = memory.write_backs;
+    for (int k = 0; k < 6; k++) begin
+      lines.push_back(make_line(1900 + k, 4 * k + 2));
+      ops.push_back(queue_write(k % NumPorts, lines[k], '1, random_data()));
+      wait_op(ops[k]);
+      wait_idle();
+    end
+    wait_cycles(200);
+    wait_idle();
+    if (dirty_count(0) != share) begin
+      fail_check($sformatf("%0d dirty lines at a cap share of %0d below the watermark",
+                           dirty_count(0), share));
+    end
+    if (memory.write_backs - write_backs_before != 6 - share) begin
+      fail_check($sformatf("%0d lines written to memory, expected the %0d written through",
+                           memory.write_backs - write_backs_before, 6 - share));
+    end
+    start_maint(MaintClean);
+    wait_done(0, FlushBound, at);
+    wait_idle();
+    compare_memory(lines);
+  endtask
+
+  // Full-line write misses to one bank: the line counts follow the acknowledges closely
+  task automatic test_count_lag();
+    line_op ops[$];
+    longint last_ack;
+    int lines;
+    lines = 2 * Cfg.NumWays;
+    for (int k = 0; k < lines; k++) begin
+      ops.push_back(queue_write(k % NumPorts, make_line(1700 + k, (k % 2 == 0) ? 5 : 7), '1,
+                                random_data()));
+    end
+    foreach (ops[k]) wait_op(ops[k]);
+    last_ack = 0;
+    foreach (ops[k]) if (ops[k].done_cycle > last_ack) last_ack = ops[k].done_cycle;
+    while (cycle < last_ack + 12) @(negedge clk);
+    if (int'(tb_if.status.count[0].valid_lines) != lines ||
+        int'(tb_if.status.count[0].dirty_lines) != lines) begin
+      fail_check($sformatf("12 cycles after the last acknowledge: %0d valid and %0d dirty, expected %0d",
+                           tb_if.status.count[0].valid_lines, tb_if.status.count[0].dirty_lines,
+                           lines));
+    end
+    wait_idle();
+  endtask

@@ -67,6 +67,7 @@ module maint_ctrl_bench
       .maint_i               (maint),
       .power_fail_i          (power_fail),
       .init_done_i           (init_done),
+      .flush_release_i       (flush_done),
       .stage_valid_i         (stage_valid),
       .walk_start_o          (walk_start),
       .cmd_o                 (cmd),
