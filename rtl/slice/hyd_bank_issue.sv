@@ -5,8 +5,10 @@
 // its entry and tries again later, and only younger entries of the same port to
 // the same line wait behind it. Every cycle one operation is chosen among the
 // entries, the fill pass offered by the MSHRs and the walker, by round robin
-// with an age bound; a request can issue in the cycle it arrives. A fill pass
-// goes ahead of the rotation, behind aged entries only. Operations that may
+// with an age bound. A fill pass goes ahead of the rotation, behind aged
+// entries only. A request that finds its port's entries empty can issue in the
+// cycle it arrives. The S1 outcome is registered before the entries see it, so
+// no S1 decision steers the next S0 in the same cycle. Operations that may
 // write a line into the write-back buffer reserve an entry at issue.
 module hyd_bank_issue
   import hyd_pkg::*;
@@ -86,6 +88,18 @@ module hyd_bank_issue
 
   typedef struct packed {
     logic valid;
+    logic [SlotIdxWidth-1:0] slot;
+    logic accept;
+    logic wait_any;
+    logic wait_mshr;
+    logic retry;
+    logic [MshrIdxWidth-1:0] wait_idx;
+    logic rd_release;
+    logic ack_release;
+  } outcome_t;
+
+  typedef struct packed {
+    logic valid;
     hyd_op_e op;
     logic partial;
     logic [StageWidth-1:0] last;
@@ -125,6 +139,9 @@ module hyd_bank_issue
   logic [NumPorts-1:0][RdCreditWidth-1:0] rd_credit_q;
   logic [NumPorts-1:0][AckCreditWidth-1:0] ack_credit_q;
   logic [Cfg.NumMshrs-1:0] release_q;
+  logic [Cfg.NumMshrs-1:0] release_q2;
+  outcome_t outcome_q;
+  logic [NumPartitions-1:0] at_cap_q;
   hazard_t [PipeStages:1] hazard_q;
 
   logic [NumPorts-1:0] arrive_port;
@@ -152,7 +169,7 @@ module hyd_bank_issue
   logic issue_entry;
   logic [SlotIdxWidth-1:0] issue_slot;
   logic [PortIdWidth-1:0] issue_port;
-  logic [PortIdWidth-1:0] s1_port_idx;
+  logic [PortIdWidth-1:0] outcome_port;
   hyd_line_req_t issue_req;
   hazard_t issue_hazard;
 
@@ -190,12 +207,16 @@ module hyd_bank_issue
 
   always_comb begin
     freeing = '0;
-    if (s1_req_i && s1_accept_i) begin
-      freeing[s1_slot_i] = 1'b1;
+    if (outcome_q.valid && outcome_q.accept) begin
+      freeing[outcome_q.slot] = 1'b1;
     end
   end
 
-  // Entry view: stored request, or the one arriving now
+  // Entry view: stored request, or the one arriving now. An arrival issues at
+  // once only into an empty port buffer, else it waits a cycle for its same-line
+  // check, which keeps the line compare off the issue path. The cap flags are a
+  // cycle old for the same reason. A write that meets a fresh cap without a
+  // reserved write-back entry retries from S1.
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       automatic int unsigned port = i >> DepthBits;
@@ -206,13 +227,13 @@ module hyd_bank_issue
         view_partial[i] = partial_q[i];
         view_full[i] = full_q[i];
         view_reserve[i] = entry_q[i].write &&
-            (write_through_i || wb_need_q[i] || at_cap_i[entry_q[i].part]);
+            (write_through_i || wb_need_q[i] || at_cap_q[entry_q[i].part]);
       end else begin
         view_line[i] = req_i[port].line;
         view_write[i] = req_i[port].write;
         view_partial[i] = mask_partial(req_i[port].mask);
         view_full[i] = &req_i[port].mask;
-        view_reserve[i] = req_i[port].write && (write_through_i || at_cap_i[req_i[port].part]);
+        view_reserve[i] = req_i[port].write && (write_through_i || at_cap_q[req_i[port].part]);
       end
       dep_new[i] = '0;
       for (int unsigned k = 0; k < Depth; k++) begin
@@ -221,7 +242,7 @@ module hyd_bank_issue
           dep_new[i][k] = 1'b1;
         end
       end
-      view_blocked[i] = valid_q[i] ? (|dep_q[i]) : (|dep_new[i]);
+      view_blocked[i] = valid_q[i] ? (|dep_q[i]) : (valid_q[port*Depth+:Depth] != '0);
     end
   end
 
@@ -309,7 +330,7 @@ module hyd_bank_issue
   assign issue_entry  = grant_valid && (int'(grant_idx) < NumEntries);
   assign issue_slot   = SlotIdxWidth'(grant_idx);
   assign issue_port   = PortIdWidth'(issue_slot >> DepthBits);
-  assign s1_port_idx  = PortIdWidth'(s1_slot_i >> DepthBits);
+  assign outcome_port = PortIdWidth'(outcome_q.slot >> DepthBits);
   assign fill_issue_o = grant_valid && (int'(grant_idx) == FillCand);
   assign walk_issue_o = grant_valid && (int'(grant_idx) == WalkCand);
 
@@ -369,14 +390,30 @@ module hyd_bank_issue
   // Operations in S1..S4
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hazard_q  <= '0;
-      release_q <= '0;
+      hazard_q   <= '0;
+      release_q  <= '0;
+      release_q2 <= '0;
+      outcome_q  <= '0;
+      at_cap_q   <= '0;
     end else begin
       hazard_q[1] <= issue_hazard;
       for (int unsigned stage = 2; stage <= PipeStages; stage++) begin
         hazard_q[stage] <= hazard_q[stage-1];
       end
       release_q <= mshr_release_i;
+      release_q2 <= release_q;
+      at_cap_q <= at_cap_i;
+      outcome_q <= '{
+          valid: s1_req_i,
+          slot: s1_slot_i,
+          accept: s1_accept_i,
+          wait_any: s1_wait_any_i,
+          wait_mshr: s1_wait_mshr_i,
+          retry: s1_retry_i,
+          wait_idx: s1_wait_idx_i,
+          rd_release: s1_rd_release_i,
+          ack_release: s1_ack_release_i
+      };
     end
   end
 
@@ -416,20 +453,21 @@ module hyd_bank_issue
       if (issue_entry) begin
         inflight_q[issue_slot] <= 1'b1;
       end
-      if (s1_req_i) begin
-        inflight_q[s1_slot_i] <= 1'b0;
-        if (s1_accept_i) begin
-          valid_q[s1_slot_i] <= 1'b0;
-          wait_any_q[s1_slot_i] <= 1'b0;
-          wait_mshr_q[s1_slot_i] <= 1'b0;
+      if (outcome_q.valid) begin
+        inflight_q[outcome_q.slot] <= 1'b0;
+        if (outcome_q.accept) begin
+          valid_q[outcome_q.slot] <= 1'b0;
+          wait_any_q[outcome_q.slot] <= 1'b0;
+          wait_mshr_q[outcome_q.slot] <= 1'b0;
         end else begin
           // A release seen since the lookup means the MSHR already moved on
-          wait_any_q[s1_slot_i] <= s1_wait_any_i;
-          wait_mshr_q[s1_slot_i] <= s1_wait_mshr_i &&
-              !mshr_release_i[s1_wait_idx_i] && !release_q[s1_wait_idx_i];
-          wait_idx_q[s1_slot_i] <= s1_wait_idx_i;
-          if (s1_retry_i) begin
-            wb_need_q[s1_slot_i] <= 1'b1;
+          wait_any_q[outcome_q.slot] <= outcome_q.wait_any;
+          wait_mshr_q[outcome_q.slot] <= outcome_q.wait_mshr &&
+              !mshr_release_i[outcome_q.wait_idx] && !release_q[outcome_q.wait_idx] &&
+              !release_q2[outcome_q.wait_idx];
+          wait_idx_q[outcome_q.slot] <= outcome_q.wait_idx;
+          if (outcome_q.retry) begin
+            wb_need_q[outcome_q.slot] <= 1'b1;
           end
         end
       end
@@ -453,24 +491,24 @@ module hyd_bank_issue
       end
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        automatic logic s1_port;
+        automatic logic retire_port;
         automatic logic rd_take;
         automatic logic ack_take;
-        s1_port  = s1_req_i && (s1_port_idx == PortIdWidth'(port));
-        rd_take  = issue_entry && (issue_port == PortIdWidth'(port)) && !issue_req.write;
+        retire_port = outcome_q.valid && (outcome_port == PortIdWidth'(port));
+        rd_take = issue_entry && (issue_port == PortIdWidth'(port)) && !issue_req.write;
         ack_take = issue_entry && (issue_port == PortIdWidth'(port)) && issue_req.write;
         rd_credit_q[port] <= rd_credit_q[port] - RdCreditWidth'(rd_take) +
-            RdCreditWidth'(rd_pop_i[port]) + RdCreditWidth'(s1_port && s1_rd_release_i);
+            RdCreditWidth'(rd_pop_i[port]) + RdCreditWidth'(retire_port && outcome_q.rd_release);
         ack_credit_q[port] <= ack_credit_q[port] - AckCreditWidth'(ack_take) +
-            AckCreditWidth'(ack_pop_i[port]) + AckCreditWidth'(s1_port && s1_ack_release_i);
+            AckCreditWidth'(ack_pop_i[port]) + AckCreditWidth'(retire_port && outcome_q.ack_release);
       end
     end
   end
 
   always_comb begin
     credit_o = '0;
-    if (s1_req_i && s1_accept_i) begin
-      credit_o[s1_port_idx] = 1'b1;
+    if (outcome_q.valid && outcome_q.accept) begin
+      credit_o[outcome_port] = 1'b1;
     end
   end
 
@@ -494,6 +532,8 @@ module hyd_bank_issue
   end
 
   assert property (s1_req_i |-> valid_q[s1_slot_i] && inflight_q[s1_slot_i])
+  else $error("hyd_bank_issue: S1 outcome for an entry not in flight");
+  assert property (outcome_q.valid |-> valid_q[outcome_q.slot] && inflight_q[outcome_q.slot])
   else $error("hyd_bank_issue: S1 outcome for an entry not in flight");
   assert property (wbb_reserve_o |-> wbb_ok_i)
   else $error("hyd_bank_issue: write-back entry reserved without room");

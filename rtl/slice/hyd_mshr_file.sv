@@ -30,6 +30,7 @@ module hyd_mshr_file
     output logic           [  BanksPerSlice-1:0]                    pass_valid_o,
     output logic           [  BanksPerSlice-1:0][ MshrIdxWidth-1:0] pass_idx_o,
     output logic           [  BanksPerSlice-1:0][LineAddrWidth-1:0] pass_line_o,
+    output hyd_pass_view_t [  BanksPerSlice-1:0]                    pass_view_o,
     input  logic           [  BanksPerSlice-1:0]                    pass_issue_i,
     input  logic           [  BanksPerSlice-1:0]                    pass_done_i,
     input  logic           [  BanksPerSlice-1:0][ MshrIdxWidth-1:0] pass_done_idx_i,
@@ -190,6 +191,7 @@ module hyd_mshr_file
   logic [BanksPerSlice-1:0] pass_take;
   logic [BanksPerSlice-1:0] pass_valid_q;
   logic [BanksPerSlice-1:0][IdxBits-1:0] pass_idx_q;
+  logic [BanksPerSlice-1:0][LineAddrWidth-1:0] pass_line_q;
   logic pass_turn_q;
   logic rsp_blocked;
   logic [NumMshrs-1:0] complete;
@@ -223,8 +225,17 @@ module hyd_mshr_file
     );
 
     assign pass_valid_o[bank] = pass_valid_q[bank];
-    assign pass_idx_o[bank]   = MshrIdxWidth'(pass_idx_q[bank]);
-    assign pass_line_o[bank]  = line_q[pass_idx_q[bank]];
+    assign pass_idx_o[bank] = MshrIdxWidth'(pass_idx_q[bank]);
+    assign pass_line_o[bank] = pass_line_q[bank];
+
+    // What S1 of the pass needs of the MSHR, taken at S0. Nothing changes it in
+    // between, because the set hazard keeps merges of the line away.
+    assign pass_view_o[bank] = '{
+            written_any: |written_q[pass_idx_q[bank]],
+            fill_err: fill_err_q[pass_idx_q[bank]],
+            part: part_q[pass_idx_q[bank]],
+            stash: stash_q[pass_idx_q[bank]]
+        };
   end
 
   // One bank is offered a pass per cycle, in turns when both have one. No pass
@@ -238,10 +249,14 @@ module hyd_mshr_file
     if (!rst_ni) begin
       pass_valid_q <= '0;
       pass_idx_q   <= '0;
+      pass_line_q  <= '0;
       pass_turn_q  <= 1'b0;
     end else begin
       pass_valid_q <= pass_take;
       pass_idx_q   <= pass_grant_idx;
+      for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+        pass_line_q[bank] <= line_q[pass_grant_idx[bank]];
+      end
       if (&pass_grant_valid && (pass_take != '0)) begin
         pass_turn_q <= pass_take[0];
       end

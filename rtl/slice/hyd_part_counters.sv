@@ -10,12 +10,15 @@
 // banks' grants come from one value. When both banks ask for the last line of
 // one partition, the bank holding the turn gets it and the turn passes to the
 // other. Stash installs are asked for the same way and counted in the cycle of
-// their grant, so they need no reservation.
+// their grant, so they need no reservation. With UpdateStage the count changes
+// are registered before they are applied, and a stash grant then holds its line
+// for the one cycle until its add arrives.
 module hyd_part_counters
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
 #(
-    parameter hyd_cfg_t Cfg = HydArrayCfg
+    parameter hyd_cfg_t Cfg = HydArrayCfg,
+    parameter bit UpdateStage = 1'b0
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -56,6 +59,8 @@ module hyd_part_counters
   logic dirty_turn_q;
   logic stash_turn_q;
   logic dirty_nonzero_at_cap_q;
+  hyd_count_upd_t [NumBanks-1:0] applied;
+  logic [NumPartitions-1:0][1:0] stash_pending;
 
   logic [NumPartitions-1:0][LineCountWidth-1:0] cap_share;
   logic [NumPartitions-1:0][LineCountWidth-1:0] high_wm_share;
@@ -78,12 +83,39 @@ module hyd_part_counters
       stash_share[part] = part_cfg_i[part].stash_limit >> SliceShift;
       dirty_headroom[part] = headroom_t'(cap_share[part]) - headroom_t'(dirty_q[part]) -
           headroom_t'(dirty_reserved_q[part]);
-      stash_headroom[part] = headroom_t'(stash_share[part]) - headroom_t'(stash_q[part]);
+      stash_headroom[part] = headroom_t'(stash_share[part]) - headroom_t'(stash_q[part]) -
+          headroom_t'(stash_pending[part]);
       dirty_room_one[part] = dirty_headroom[part] >= headroom_t'(1);
       dirty_room_two[part] = dirty_headroom[part] >= headroom_t'(2);
       stash_room_one[part] = stash_headroom[part] >= headroom_t'(1);
       stash_room_two[part] = stash_headroom[part] >= headroom_t'(2);
     end
+  end
+
+  // Count changes, applied as they come or a cycle later
+  if (UpdateStage) begin : gen_update_stage
+    hyd_count_upd_t [NumBanks-1:0] upd_q;
+    logic [NumPartitions-1:0][1:0] stash_pending_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        upd_q <= '0;
+        stash_pending_q <= '0;
+      end else begin
+        upd_q <= count_upd_i;
+        for (int unsigned part = 0; part < NumPartitions; part++) begin
+          stash_pending_q[part] <=
+              2'(stash_grant_o[0] && (stash_part_i[0] == PartIdWidth'(part))) +
+              2'(stash_grant_o[1] && (stash_part_i[1] == PartIdWidth'(part)));
+        end
+      end
+    end
+
+    assign applied = upd_q;
+    assign stash_pending = stash_pending_q;
+  end else begin : gen_update_now
+    assign applied = count_upd_i;
+    assign stash_pending = '0;
   end
 
   // Grants
@@ -131,7 +163,7 @@ module hyd_part_counters
       valid_removes[part] = '0;
 
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        automatic hyd_count_upd_t upd = count_upd_i[bank];
+        automatic hyd_count_upd_t upd = applied[bank];
         automatic logic add_here = upd.add && (upd.add_part == PartIdWidth'(part));
         automatic logic remove_here = upd.remove && (upd.remove_part == PartIdWidth'(part));
 

@@ -103,6 +103,7 @@ module hyd_slice
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] mshr_view_idx;
   hyd_mshr_view_t [BanksPerSlice-1:0] mshr_view;
   hyd_pass_info_t [BanksPerSlice-1:0] pass_info;
+  hyd_pass_view_t [BanksPerSlice-1:0] pass_view;
   logic [BanksPerSlice-1:0] pass_valid;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] pass_idx;
   logic [BanksPerSlice-1:0][LineAddrWidth-1:0] pass_line;
@@ -235,8 +236,11 @@ module hyd_slice
       .power_failed_o()
   );
 
+  // Count changes come from S1 of both banks after the victim choice, so they
+  // are registered before the counters apply them.
   hyd_part_counters #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .UpdateStage(1'b1)
   ) u_part_counters (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -298,7 +302,7 @@ module hyd_slice
       .flush_mark_o(flush_mark),
       .marked_any_o(marked_any),
       .written_any_o(written_any),
-      .view_idx_i(mshr_view_idx),
+      .view_idx_i(pass_idx),
       .pass_info_o(pass_info)
   );
 
@@ -404,6 +408,7 @@ module hyd_slice
         .mshr_upd_o(mshr_upd[bank]),
         .mshr_view_idx_o(mshr_view_idx[bank]),
         .mshr_view_i(mshr_view[bank]),
+        .pass_view_i(pass_view[bank]),
         .pass_info_i(pass_info[bank]),
         .pass_done_o(pass_done[bank]),
         .pass_idx_o(pass_done_idx[bank]),
@@ -492,6 +497,7 @@ module hyd_slice
       .pass_valid_o(pass_valid),
       .pass_idx_o(pass_idx),
       .pass_line_o(pass_line),
+      .pass_view_o(pass_view),
       .pass_issue_i(pass_issue),
       .pass_done_i(pass_done),
       .pass_done_idx_i(pass_done_idx),

@@ -26,33 +26,22 @@ module hyd_slice_count
 
   logic [NumPartitions-1:0][BacklogWidth-1:0] hit_backlog_q;
   logic [NumPartitions-1:0][BacklogWidth-1:0] miss_backlog_q;
-  logic [NumPartitions-1:0] hit_pulse;
-  logic [NumPartitions-1:0] miss_pulse;
+  logic [NumPartitions-1:0] hit_pulse_q;
+  logic [NumPartitions-1:0] miss_pulse_q;
   hyd_err_event_t [NumErrSources-1:0] err_hold_q;
   logic [NumErrSources-1:0] err_pop;
   logic [ErrSourceBits-1:0] err_sel;
   logic err_any;
 
-  // Hit and miss pulses; both banks may report one partition in the same cycle
-  always_comb begin
-    for (int unsigned part = 0; part < NumPartitions; part++) begin
-      hit_pulse[part]  = (hit_backlog_q[part] != '0);
-      miss_pulse[part] = (miss_backlog_q[part] != '0);
-      for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-        if (read_hit_i[bank] && (read_part_i[bank] == PartIdWidth'(part))) begin
-          hit_pulse[part] = 1'b1;
-        end
-        if (read_miss_i[bank] && (read_part_i[bank] == PartIdWidth'(part))) begin
-          miss_pulse[part] = 1'b1;
-        end
-      end
-    end
-  end
-
+  // Hit and miss pulses, registered so that no S1 decision leaves the slice in
+  // the cycle it is made. Both banks may report one partition in the same cycle,
+  // and the second report waits in the backlog.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit_backlog_q  <= '0;
       miss_backlog_q <= '0;
+      hit_pulse_q    <= '0;
+      miss_pulse_q   <= '0;
     end else begin
       for (int unsigned part = 0; part < NumPartitions; part++) begin
         automatic logic [BacklogWidth+1:0] hits = (BacklogWidth + 2)'(hit_backlog_q[part]);
@@ -63,8 +52,10 @@ module hyd_slice_count
             misses = misses + (BacklogWidth + 2)'(read_miss_i[bank]);
           end
         end
-        hits   = hits - (BacklogWidth + 2)'(hit_pulse[part]);
-        misses = misses - (BacklogWidth + 2)'(miss_pulse[part]);
+        hit_pulse_q[part]  <= hits != '0;
+        miss_pulse_q[part] <= misses != '0;
+        hits   = hits - (BacklogWidth + 2)'(hits != '0);
+        misses = misses - (BacklogWidth + 2)'(misses != '0);
         hit_backlog_q[part] <= (hits > (BacklogWidth + 2)'(BacklogMax)) ? BacklogMax :
             BacklogWidth'(hits);
         miss_backlog_q[part] <= (misses > (BacklogWidth + 2)'(BacklogMax)) ? BacklogMax :
@@ -106,8 +97,8 @@ module hyd_slice_count
   always_comb begin
     status_o = '0;
     status_o.count = count_i;
-    status_o.read_hit = hit_pulse;
-    status_o.read_miss = miss_pulse;
+    status_o.read_hit = hit_pulse_q;
+    status_o.read_miss = miss_pulse_q;
     status_o.err = err_any ? err_hold_q[err_sel] : '0;
     status_o.init_done = init_done_i;
     status_o.idle = idle_i;

@@ -146,6 +146,14 @@ package hyd_slice_pkg;
     logic [EventIdWidth-1:0] event_id;
   } hyd_pass_info_t;
 
+  // MSHR fields that a fill pass takes at S0
+  typedef struct packed {
+    logic written_any;
+    logic fill_err;
+    logic [PartIdWidth-1:0] part;
+    logic stash;
+  } hyd_pass_view_t;
+
   // What an operation does in S2..S4
   typedef struct packed {
     logic valid;

@@ -5,7 +5,9 @@
 // operation once: hit, merge, allocate, wait or retry for a request, the victim
 // and the install for a fill pass, and the way to clean or invalidate for a
 // walker pass. The dirty decision against the partition's cap is made here.
-// Tag and state writes happen at S2, and hyd_data_pipe runs S2 to S4.
+// A fill pass takes its MSHR's partition, flags and marks at S0, so its victim
+// choice at S1 starts from flops. Tag and state writes happen at S2, and
+// hyd_data_pipe runs S2 to S4.
 module hyd_tag_pipe
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -40,6 +42,7 @@ module hyd_tag_pipe
     output hyd_mshr_upd_t                                  mshr_upd_o,
     output logic            [            MshrIdxWidth-1:0] mshr_view_idx_o,
     input  hyd_mshr_view_t                                 mshr_view_i,
+    input  hyd_pass_view_t                                 pass_view_i,
     input  hyd_pass_info_t                                 pass_info_i,
     output logic                                           pass_done_o,
     output logic            [            MshrIdxWidth-1:0] pass_idx_o,
@@ -164,6 +167,9 @@ module hyd_tag_pipe
   logic [MshrIdxWidth-1:0] s1_mshr_idx_q;
   logic [NumWbb-1:0] s1_wbb_match_q;
   hyd_walk_scope_t s1_scope_q;
+  hyd_pass_view_t s1_pass_view_q;
+  hyd_pass_info_t s1_pass_info_q;
+  hyd_part_cfg_t s1_part_cfg_q;
   hyd_stage_t s2_q;
   logic [LineMaskWidth-1:0] s2_mask_q;
   logic [LineDataWidth-1:0] s2_data_q;
@@ -243,11 +249,19 @@ module hyd_tag_pipe
       s1_mshr_match_q <= 1'b0;
       s1_mshr_idx_q <= '0;
       s1_wbb_match_q <= '0;
+      s1_pass_view_q <= '0;
+      s1_pass_info_q <= '0;
+      s1_part_cfg_q <= '0;
     end else begin
       s1_q <= s0_i;
+      if (s0_i.valid && (s0_i.op == OpFill)) begin
+        s1_pass_view_q <= pass_view_i;
+        s1_pass_info_q <= pass_info_i;
+        s1_part_cfg_q  <= reg_cfg_i.part[pass_view_i.part];
+      end
       s1_mshr_match_q <= mshr_lookup_valid_o && mshr_lookup_match_i;
-      s1_mshr_idx_q <= mshr_lookup_idx_i;
-      s1_wbb_match_q <= wbb_lookup_valid_o ? wbb_lookup_match_i : '0;
+      s1_mshr_idx_q   <= mshr_lookup_idx_i;
+      s1_wbb_match_q  <= wbb_lookup_valid_o ? wbb_lookup_match_i : '0;
     end
   end
 
@@ -316,6 +330,7 @@ module hyd_tag_pipe
   assign fill_needed = !(s1_write && s1_q.full);
 
   // Fill pass: ways of the owner, dirty decision and victim
+  hyd_mshr_view_t fill_view;
   logic [NumWays-1:0][RrpvWidth-1:0] state_rrpv;
   logic fill_stash_ask;
   logic fill_no_install;
@@ -330,12 +345,20 @@ module hyd_tag_pipe
   hyd_way_state_t victim_state;
   logic victim_dirty;
 
+  always_comb begin
+    fill_view = mshr_view_i;
+    fill_view.written_any = s1_pass_view_q.written_any;
+    fill_view.fill_err = s1_pass_view_q.fill_err;
+    fill_view.part = s1_pass_view_q.part;
+    fill_view.stash = s1_pass_view_q.stash;
+  end
+
   hyd_fill_victim #(
       .Cfg(Cfg)
   ) u_fill_victim (
-      .part_cfg_i     (reg_cfg_i.part[mshr_view_i.part]),
-      .view_i         (mshr_view_i),
-      .pass_info_i    (pass_info_i),
+      .part_cfg_i     (s1_part_cfg_q),
+      .view_i         (fill_view),
+      .pass_info_i    (s1_pass_info_q),
       .way_valid_i    (way_valid),
       .way_dirty_i    (way_dirty),
       .way_rrpv_i     (state_rrpv),
@@ -362,10 +385,10 @@ module hyd_tag_pipe
     dirty_req_o  = 1'b0;
     dirty_part_o = hit_state.owner;
     stash_req_o  = 1'b0;
-    stash_part_o = mshr_view_i.part;
+    stash_part_o = s1_pass_view_q.part;
     if (s1_is_fill) begin
       dirty_req_o  = !fill_no_install && fill_wants_dirty;
-      dirty_part_o = mshr_view_i.part;
+      dirty_part_o = s1_pass_view_q.part;
       stash_req_o  = !fill_no_install && fill_stash_ask;
     end else if (hit_dirtying) begin
       dirty_req_o = 1'b1;
@@ -540,10 +563,10 @@ module hyd_tag_pipe
       s2_next.data_read = install && victim_dirty;
       s2_next.victim_line = rebuild_line(tag_rdata[victim_way][TagBits-1:0], bank_set(s1_q.line));
       s2_next.write_through = fill_write_through;
-      s2_next.partial_wb = mshr_view_i.fill_err;
-      s2_next.event_id = pass_info_i.event_id;
-      s2_next.event_pulse = pass_info_i.event_en && install;
-      s2_next.event_after_b = pass_info_i.event_en && !install && fill_write_through;
+      s2_next.partial_wb = s1_pass_view_q.fill_err;
+      s2_next.event_id = s1_pass_info_q.event_id;
+      s2_next.event_pulse = s1_pass_info_q.event_en && install;
+      s2_next.event_after_b = s1_pass_info_q.event_en && !install && fill_write_through;
       s2_mask_next = mshr_view_i.mask;
       s2_data_next = mshr_view_i.data;
       s2_poison_next = mshr_view_i.poison;
@@ -562,13 +585,13 @@ module hyd_tag_pipe
               valid: 1'b1,
               dirty: install_dirty,
               stash: fill_as_stash,
-              owner: mshr_view_i.part,
+              owner: s1_pass_view_q.part,
               rrpv: RrpvWidth'(RrpvInsert),
               parity: 1'b0
           }
         );
         count_o.add = 1'b1;
-        count_o.add_part = mshr_view_i.part;
+        count_o.add_part = s1_pass_view_q.part;
         count_o.add_dirty = install_dirty;
         count_o.add_stash = fill_as_stash;
         count_o.remove = victim_state.valid;
@@ -660,6 +683,11 @@ module hyd_tag_pipe
   else $error("hyd_tag_pipe: line installed dirty without a grant");
   assert property (s1_is_fill && install |-> victim_allowed[victim_way])
   else $error("hyd_tag_pipe: victim outside the allowed ways");
+  assert property (s1_is_fill |-> (s1_pass_view_q.written_any == mshr_view_i.written_any) &&
+                   (s1_pass_view_q.fill_err == mshr_view_i.fill_err) &&
+                   (s1_pass_view_q.part == mshr_view_i.part) &&
+                   (s1_pass_view_q.stash == mshr_view_i.stash))
+  else $error("hyd_tag_pipe: MSHR of a fill pass changed between S0 and S1");
   assert property (s1_is_walk |-> !s1_mshr_match_q)
   else $error("hyd_tag_pipe: walker pass matched an MSHR");
 `endif
