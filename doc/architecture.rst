@@ -384,8 +384,13 @@ waits for them.
 
 Each cycle the issue stage picks one operation among the buffer entries, the
 fill pass offered by the MSHR file and the walker, by age-bounded round
-robin. A request can issue in the cycle it arrives. A candidate is held back,
-and others may go, when:
+robin. A request that arrives while its port has no entry in the bank can
+issue in the cycle it arrives, which the 10-cycle hit needs. Otherwise it
+waits one cycle for its same-line check. The S1 outcome reaches the entries
+and the credits one cycle after S1, so a request that S1 sends back is
+eligible again a cycle later, and the partition counts take a decision one
+cycle after S1 as well. Both keep the S1 decision off the next issue's path
+to the tag RAM address. A candidate is held back, and others may go, when:
 
 - its set has an operation in S1 to S4 that has not yet made its last array
   write (see the table below),
