@@ -630,6 +630,6 @@ function automatic hyd_test_base create_part_test(string name, hyd_env env);
       t_hash_placement = new(env);
       return t_hash_placement;
     end
-    default: return null;
+    default: return create_model_test(name, env);
   endcase
 endfunction
