@@ -410,10 +410,11 @@ accepted and B not yet received).
 
 A fill read is never issued while a write of the same line waits in the
 slice's write-back buffer or is outstanding on the port. When the youngest
-write of the line still in the write-back buffer has all 64 bytes, the miss
-copies it and issues no fill read at all. Otherwise the fill read follows the
-B of the youngest write of the line, and a fill that waits for a B lets later
-fills of other lines go first.
+write of the line still in the write-back buffer has all 64 bytes and has
+not yet been taken for sending (the buffer reads up to two lines ahead of the
+memory port), the miss copies it and issues no fill read at all. Otherwise
+the fill read follows the B of the youngest write of the line, and a fill
+that waits for a B lets later fills of other lines go first.
 
 RREADY and BREADY are low in reset and high after it, except that a port drops
 one of them for a few cycles when a run of error responses has filled its
@@ -531,9 +532,12 @@ allocates a line (its bytes are installed with the fill). The slice then
 compares the owner's dirty count in the slice with its share of
 PART_DIRTY_CAP, for a hit when the write takes its place in slice order and
 for a miss when the fill installs the line. Below the share the line turns
-dirty. At or above it the line stays clean and the whole merged line is
-written to memory (write-through). A write that hits a line that is already
-dirty changes no count. A share of zero writes every such write through.
+dirty. At or above it the whole merged line is written to memory
+(write-through). A hit line stays valid and clean. A miss line is installed
+clean only in an allowed way that is invalid or clean, and when every allowed
+way holds a dirty line it is not installed, so the next access to it misses.
+A write that hits a line that is already dirty changes no count. A share of
+zero writes every such write through.
 
 The count that a write is compared with already includes every earlier
 decision to make a line dirty, even one whose line has not been written yet,
