@@ -30,7 +30,7 @@ TESTLIST := dv/tests/testlist.txt
 UNITS := $(sort $(patsubst dv/unit/%/run.sh,%,$(wildcard dv/unit/*/run.sh)))
 ABS_OUT := $(abspath $(OUT))
 
-.PHONY: all lint test test-units test-top elab formal model synth coverage mutants tool-versions clean
+.PHONY: all lint test test-units test-top elab formal model synth coverage cq-hit-rate mutants tool-versions clean
 .PHONY: lint-start test-start elab-start formal-start coverage-start
 
 all: lint test elab
@@ -166,6 +166,12 @@ test-top: test-start $(addprefix test-run-,$(TEST_RUNS))
 test: test-start $(addprefix test-unit-,$(UNITS)) $(addprefix test-run-,$(TEST_RUNS))
 	$(call summary,$(TEST_GROUP))
 
+# The completion-queue hit-rate target in full (50,000 completions, about 45 minutes),
+# outside CI; the test list runs its 5,000-completion form
+cq-hit-rate: test-start
+	@$(MAKE) test-run-cq_hit_rate.1.gate TEST_TIMEOUT=5400
+	$(call summary,$(TEST_GROUP))
+
 # Design rules
 # Synthesis reads each build top and refuses latches, combinational loops and
 # undriven or multiply driven nets.
@@ -179,21 +185,48 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 	$(call summary,elab)
 
 # Formal
-# The hash proof runs in SymbiYosys, and its concurrent form in the simulator.
+# Each proof runs in SymbiYosys and its properties run again as concurrent
+# assertions in the simulator, on random stimulus. Every proof is by induction
+# (mode prove), so none has a bounded depth; see formal/README.rst.
 FORMAL_OUT := $(ABS_OUT)/formal
+FORMAL_PROOFS := hash xbar rsp_return fifo mem_hold
+FORMAL_BENCHES := xbar rsp_return fifo mem_hold
+
+FORMAL_SRC_xbar := rtl/common/hyd_pkg.sv rtl/xbar/hyd_xbar.sv
+FORMAL_SRC_rsp_return := rtl/common/hyd_pkg.sv rtl/common/hyd_rr_arb.sv rtl/xbar/hyd_rsp_return.sv
+FORMAL_SRC_fifo := rtl/common/hyd_fifo.sv
+FORMAL_SRC_mem_hold := rtl/common/hyd_pkg.sv rtl/common/hyd_fifo.sv rtl/common/hyd_rr_arb.sv \
+  rtl/mem/hyd_mem_err_queue.sv rtl/mem/hyd_mem_fill_issue.sv rtl/mem/hyd_mem_port.sv
+
+# Tasks of a proof with more than one configuration
+FORMAL_TASKS_fifo := depth2 depth3
 
 formal-start:
 	@rm -rf $(OUT)/results/formal
 
-formal-hash-proof: formal-start
-	$(call check,formal,hash-proof,mkdir -p $(FORMAL_OUT) && cd formal && \
-	  sby -f -d $(FORMAL_OUT)/hash hash.sby && grep -q "^PASS " $(FORMAL_OUT)/hash/status)
+# A proof passes only if every task ends in PASS; a timeout or an undecided
+# induction fails it.
+formal-%-proof: formal-start
+	$(call check,formal,$*-proof,mkdir -p $(FORMAL_OUT) && cd formal && \
+	  if [ -n "$(FORMAL_TASKS_$*)" ]; then \
+	    for task in $(FORMAL_TASKS_$*); do \
+	      sby -f -d $(FORMAL_OUT)/$*_$$task $*.sby $$task && \
+	      grep -q "^PASS" $(FORMAL_OUT)/$*_$$task/status || exit 1; \
+	    done; \
+	  else \
+	    sby -f -d $(FORMAL_OUT)/$* $*.sby && grep -q "^PASS" $(FORMAL_OUT)/$*/status; \
+	  fi)
 
 formal-hash-sim: formal-start
 	$(call check,formal,hash-sim,$(SIM) rtl/common/hyd_pkg.sv formal/hyd_hash_prop.sv formal/hyd_hash_tb.sv \
 	  $(SIM_TOP) hyd_hash_tb $(SIM_SEED) 1 && grep -q '^PASS hash_properties' $(OUT)/log/formal/hash-sim.log)
 
-formal: formal-hash-proof formal-hash-sim
+formal-%-sim: formal-start
+	$(call check,formal,$*-sim,$(SIM) $(FORMAL_SRC_$*) formal/hyd_$*_prop.sv formal/hyd_$*_tb.sv \
+	  $(SIM_TOP) hyd_$*_tb $(SIM_SEED) 1 && grep -q '^PASS $*_properties' $(OUT)/log/formal/$*-sim.log)
+
+formal: $(foreach p,$(FORMAL_PROOFS),formal-$(p)-proof) formal-hash-sim \
+  $(foreach b,$(FORMAL_BENCHES),formal-$(b)-sim)
 	$(call summary,formal)
 
 # Protocol models, outside CI
@@ -211,22 +244,128 @@ synth-%:
 synth: $(foreach b,$(BUILDS),synth-$(b))
 
 # Coverage
-# Verilator builds the testbench with line and branch coverage and runs every test
-# line of the build. The report is written to $(OUT)/coverage/$(BUILD).
+# Verilator builds the top-level testbench and the unit testbenches with line and
+# branch coverage, runs every test line of the build and the units' own runs, and
+# merges them. Only the RTL files of the build's list are counted, and
+# lint/coverage.vlt holds the exclusions, each with its reason. The RAM wrappers are
+# plain arrays here (same function as the macro tiles), which keeps the build short.
+# The report is written to $(OUT)/coverage/$(BUILD), and the check fails below
+# COV_GOAL percent of lines or of branches.
 COV_OUT := $(OUT)/coverage/$(BUILD)
 COV_GROUP := coverage-$(BUILD)
-VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique
+COV_GOAL := 90
+COV_UNIT_JOBS ?= 2
+VERILATOR_COV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique --coverage-line --coverage-user +define+HYD_BEHAVIORAL_RAM \
+  -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" lint/coverage.vlt
+
+# Top-level runs start with every flop at zero. From a random state the tag array
+# assertions fire at the first clock edge, before reset reaches the stage flops.
+COV_INIT ?= 0
+
+# Unit testbenches, as their run.sh builds and runs them under Verilator. A run is
+# its plusargs joined by @.
+COV_UNITS := mem-one mem-two port-array port-edge regs-array regs-edge slice throttle xbar-array xbar-edge
+cov_unit = $(firstword $(subst -, ,$(1)))
+COV_TOP_mem := mem_tb
+COV_TOP_port := port_tb
+COV_TOP_regs := regs_tb
+COV_TOP_slice := hyd_slice_tb
+COV_TOP_throttle := throttle_tb
+COV_TOP_xbar := xbar_tb
+COV_DEFINES_mem-one := MEM_TB_CLIENTS=1 MEM_TB_FIRST_SLICE=2
+COV_DEFINES_mem-two := MEM_TB_CLIENTS=2 MEM_TB_FIRST_SLICE=0
+COV_DEFINES_port-edge := PORT_TB_EDGE
+COV_DEFINES_regs-edge := HYD_BUILD_EDGE
+COV_DEFINES_xbar-edge := XBAR_TB_EDGE
+COV_RUNS_mem := $(foreach s,1 2 3,+seed=$(s)@+verilator+seed+$(s))
+COV_RUNS_port := +verilator+seed+1
+COV_RUNS_regs := +verilator+seed+1
+COV_RUNS_slice := $(foreach t,hit_latency dr1 dr2 dr3 sr3 errors noway youngest caps flush_pending \
+  flush_writes clean_inv clean_scope power_fail events stash watermark youngest_cap flush_hold \
+  walk_rate cap_keep count_lag,+TEST=$(t)@+REQUESTS=0@+verilator+seed+1) \
+  +TEST=random@+REQUESTS=1000@+verilator+seed+1
+COV_RUNS_throttle := $(foreach s,1 2 3,+verilator+seed+$(s)@+verilator+rand+reset+2)
+COV_RUNS_xbar := $(foreach s,1 2 3,+seed=$(s)@+verilator+seed+$(s))
+
+# Report: lines and branches per unit over the counted files, and the uncovered
+# runs of lines. A line counts when a coverage point spans it, and a branch is an
+# if, else or case item. Points are merged over instances and parameter sets.
+define COV_REPORT
+FNR == NR { counted[$$1] = 1; next }
+/^C '/ {
+  count = $$NF + 0; text = $$0
+  sub(/^C '/, "", text); sub(/' [0-9]+$$/, "", text)
+  fields = split(text, pairs, "\001")
+  for (key in point) delete point[key]
+  for (i = 1; i <= fields; i++) { split(pairs[i], pair, "\002"); point[pair[1]] = pair[2] }
+  file = point["f"]
+  if (!(file in counted)) next
+  span = ("S" in point) ? point["S"] : point["l"]
+  ranges = split(span, range, ",")
+  for (r = 1; r <= ranges; r++) {
+    if (split(range[r], ends, "-") == 1) ends[2] = ends[1]
+    for (line = ends[1] + 0; line <= ends[2] + 0; line++) {
+      key = file SUBSEP line
+      if (!(key in lines)) { lines[key] = 0; files[file] = 1 }
+      if (count > 0) lines[key] = 1
+    }
+  }
+  if (point["t"] == "branch" || point["o"] == "case") {
+    key = file SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["o"]
+    if (!(key in branches)) branches[key] = 0
+    if (count > 0) branches[key] = 1
+  }
+}
+function unit_of(file, parts) { split(file, parts, "/"); return parts[2] }
+function percent(hit, total) { return total ? 100 * hit / total : 100 }
+END {
+  for (key in lines) {
+    split(key, part, SUBSEP); unit = unit_of(part[1]); units[unit] = 1
+    line_total[unit]++; line_hit[unit] += lines[key]
+    if (part[2] + 0 > last[part[1]]) last[part[1]] = part[2] + 0
+  }
+  for (key in branches) {
+    split(key, part, SUBSEP); unit = unit_of(part[1]); units[unit] = 1
+    branch_total[unit]++; branch_hit[unit] += branches[key]
+  }
+  for (unit in units) {
+    printf "%-8s %5d of %5d  %5.1f%%   %5d of %5d  %5.1f%%\n", unit, line_hit[unit], line_total[unit], \
+      percent(line_hit[unit], line_total[unit]), branch_hit[unit], branch_total[unit], \
+      percent(branch_hit[unit], branch_total[unit]) > table
+    all_lines += line_total[unit]; all_line_hit += line_hit[unit]
+    all_branches += branch_total[unit]; all_branch_hit += branch_hit[unit]
+  }
+  printf "%.1f %.1f %d %d %d %d\n", percent(all_line_hit, all_lines), percent(all_branch_hit, all_branches), \
+    all_line_hit, all_lines, all_branch_hit, all_branches > total
+  for (file in files) {
+    start = 0; size = 0
+    for (line = 1; line <= last[file] + 1; line++) {
+      key = file SUBSEP line
+      if ((key in lines) && lines[key] == 0) {
+        if (!start) start = line
+        stop = line; size++
+      } else if ((key in lines) || line > last[file]) {
+        if (start) printf "%5d  %s:%d-%d\n", size, file, start, stop > uncovered
+        start = 0; size = 0
+      }
+    }
+  }
+}
+endef
+export COV_REPORT
 
 coverage-start:
 	@rm -rf $(OUT)/results/$(COV_GROUP) $(COV_OUT)
-	@mkdir -p $(OUT)/results/$(COV_GROUP) $(COV_OUT)/data
+	@mkdir -p $(OUT)/results/$(COV_GROUP) $(COV_OUT)/data $(COV_OUT)/unit
 
 coverage-build: coverage-start
 	@echo "  building the $(BUILD) testbench with coverage"
-	@( $(call flist,$(BUILD)) ) && \
-	verilator $(VERILATOR_TB_FLAGS) --coverage-line --coverage-user -j $(JOBS) \
+	@start=$$SECONDS; ( $(call flist,$(BUILD)) ) && \
+	verilator $(VERILATOR_COV_FLAGS) -j $(JOBS) \
 	  $(patsubst $(SIM_DEFINE)%,+define+%,$(SIM_DEFINES_$(BUILD))) --top-module $(TB_TOP) \
-	  -Mdir $(COV_OUT)/obj -f $(OUT)/flist/$(BUILD).f -f $(TB_F) > $(COV_OUT)/build.log 2>&1 || \
+	  -Mdir $(COV_OUT)/obj -f $(OUT)/flist/$(BUILD).f -f $(TB_F) > $(COV_OUT)/build.log 2>&1 && \
+	  echo "  built the $(BUILD) testbench ($$((SECONDS - start)) s)" || \
 	  { echo "FAIL 0 1 build" > $(OUT)/results/$(COV_GROUP)/build; \
 	    echo "  FAIL  coverage build ($(COV_OUT)/build.log)"; tail -n 15 $(COV_OUT)/build.log; }
 
@@ -234,23 +373,55 @@ coverage-run-%: coverage-build
 	@set -- $(subst ., ,$*); name=$$1; seed=$$2; status=$$3; log=$(COV_OUT)/$$name.$$seed.log; \
 	if [ -x $(COV_OUT)/obj/V$(TB_TOP) ]; then \
 	  timeout $(TEST_TIMEOUT) $(COV_OUT)/obj/V$(TB_TOP) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
-	    +verilator+rand+reset+2 +verilator+coverage+file+$(COV_OUT)/data/$$name.$$seed.dat > $$log 2>&1; rc=$$?; \
+	    +verilator+rand+reset+$(COV_INIT) +verilator+coverage+file+$(COV_OUT)/data/top-$$name.$$seed.dat \
+	    > $$log 2>&1; rc=$$?; \
 	else rc=1; fi; \
 	if [ $$rc -eq 0 ] && grep -q "^PASS $$name\b" $$log && ! grep -q '^FAIL' $$log; then r="PASS 1 0"; \
 	elif [ "$$status" = known ]; then r="KNOWN 0 0 seed $$seed"; else r="FAIL 0 1"; fi; \
 	echo "$$r" > $(OUT)/results/$(COV_GROUP)/$$name.$$seed; echo "  $${r%% *} $$name seed $$seed"
 
-coverage: coverage-build $(addprefix coverage-run-,$(TEST_RUNS))
-	@if ls $(COV_OUT)/data/*.dat > /dev/null 2>&1; then \
-	  verilator_coverage --write-info $(COV_OUT)/coverage.info $(COV_OUT)/data/*.dat && \
-	  verilator_coverage --annotate $(COV_OUT)/annotated $(COV_OUT)/data/*.dat > $(COV_OUT)/annotate.log && \
-	  awk -F'[:,]' '/^SF:/ { rtl = ($$2 ~ /(^|\/)rtl\//) } \
-	    rtl && /^DA:/ { lines++; if ($$3 > 0) hit++ } \
-	    rtl && /^BRDA:/ && $$4 != "block" { branches++; if ($$5 != "-" && $$5 > 0) taken++ } \
-	    END { printf "RTL lines %d of %d (%.1f%%), branches %d of %d (%.1f%%)\n", \
-	      hit, lines, lines ? 100 * hit / lines : 0, taken, branches, branches ? 100 * taken / branches : 0 }' \
-	    $(COV_OUT)/coverage.info | tee $(COV_OUT)/summary.txt; \
-	else echo "coverage: no test produced coverage data"; fi
+coverage-unit-%: coverage-start
+	@unit=$(call cov_unit,$*); obj=$(COV_OUT)/unit/$*; start=$$SECONDS; \
+	if verilator $(VERILATOR_COV_FLAGS) -j $(COV_UNIT_JOBS) $(addprefix +define+,$(COV_DEFINES_$*)) \
+	    -f dv/unit/$$unit/$${unit}_tb.f --top-module $(COV_TOP_$(call cov_unit,$*)) -Mdir $$obj \
+	    > $$obj.build.log 2>&1; then \
+	  run=0; for args in $(COV_RUNS_$(call cov_unit,$*)); do \
+	    run=$$((run + 1)); log=$$obj.$$run.log; \
+	    timeout $(UNIT_TIMEOUT) $$obj/V$(COV_TOP_$(call cov_unit,$*)) $${args//@/ } \
+	      +verilator+coverage+file+$(COV_OUT)/data/unit-$*.$$run.dat > $$log 2>&1; rc=$$?; \
+	    if [ $$rc -eq 0 ] && ! grep -qE '^FAIL|^ERROR|%Error' $$log; then r="PASS 1 0"; else r="FAIL 0 1 $$log"; fi; \
+	    echo "$$r" > $(OUT)/results/$(COV_GROUP)/unit-$*.$$run; echo "  $${r%% *} unit $* $${args//@/ }"; \
+	  done; echo "  ran unit $* ($$((SECONDS - start)) s)"; \
+	else \
+	  echo "FAIL 0 1 build" > $(OUT)/results/$(COV_GROUP)/unit-$*; \
+	  echo "  FAIL  unit $* coverage build ($$obj.build.log)"; tail -n 15 $$obj.build.log; \
+	fi
+
+coverage: coverage-build $(addprefix coverage-run-,$(TEST_RUNS)) $(addprefix coverage-unit-,$(COV_UNITS))
+	@cd $(COV_OUT) && printf '%s\n' "$$COV_REPORT" > report.awk && if ls data/*.dat > /dev/null 2>&1; then \
+	  grep '^rtl/' $(ABS_OUT)/flist/$(BUILD).f > counted.txt; \
+	  verilator_coverage --write all.dat data/*.dat && \
+	  verilator_coverage --write-info coverage.info all.dat && \
+	  verilator_coverage --annotate annotated all.dat > annotate.log && \
+	  awk -v table=units.txt -v total=total.txt -v uncovered=gaps.txt -f report.awk counted.txt all.dat && \
+	  sort -k 1,1nr -k 2 gaps.txt > uncovered.txt && \
+	  { printf 'RTL coverage of the %s build, top-level tests and unit testbenches\n\n' $(BUILD); \
+	    printf '%-8s %-23s  %s\n' unit 'lines' 'branches'; sort units.txt; \
+	    awk '{ printf "%-8s %5d of %5d  %5.1f%%   %5d of %5d  %5.1f%%\n", "total", $$3, $$4, $$1, $$5, $$6, $$2 }' total.txt; \
+	    if ls data/top-*.dat > /dev/null 2>&1; then \
+	      verilator_coverage --write top.dat data/top-*.dat && \
+	      awk -v table=/dev/null -v total=top-total.txt -v uncovered=/dev/null -f report.awk counted.txt top.dat && \
+	      awk '{ printf "\nTop-level tests alone: lines %.1f%%, branches %.1f%%\n", $$1, $$2 }' top-total.txt; fi; \
+	    printf 'Largest uncovered runs of lines:\n'; head -n 20 uncovered.txt; } | tee summary.txt; \
+	  if awk -v goal=$(COV_GOAL) '{ exit !($$1 >= goal && $$2 >= goal) }' total.txt; then \
+	    echo "PASS 1 0" > $(ABS_OUT)/results/$(COV_GROUP)/goal; \
+	  else \
+	    echo "FAIL 0 1 below $(COV_GOAL)% ($$(awk '{ print "lines " $$1 "%, branches " $$2 "%" }' total.txt))" \
+	      > $(ABS_OUT)/results/$(COV_GROUP)/goal; \
+	    echo "  FAIL  coverage below $(COV_GOAL)% of lines or branches"; \
+	  fi; \
+	else echo "FAIL 0 1 no coverage data" > $(ABS_OUT)/results/$(COV_GROUP)/goal; \
+	  echo "coverage: no test produced coverage data"; fi
 	$(call summary,$(COV_GROUP))
 
 # Mutants
