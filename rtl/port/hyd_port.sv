@@ -4,7 +4,8 @@
 // and collects writes into whole-line requests. Both sources hold one hashed
 // line request each, and an age-bounded round robin sends at most one per cycle
 // to the crossbar, each only with a credit for its slice and bank, so a source
-// stuck on one buffer never holds up the other.
+// stuck on one buffer never holds up the other. The AXI outputs come from the
+// port's queues and accept_i alone, never from the hash, the slots or the credits.
 module hyd_port #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter type axi_req_t = hyd_pkg::hyd_req_axi_req_t,
@@ -35,6 +36,23 @@ module hyd_port #(
   localparam int unsigned TrackIdxBits = $clog2(TrackEntries);
   localparam int unsigned CreditWidth = $clog2(Cfg.ReqBufDepth + 1);
 
+  // Accept
+  //
+  // accept_i leaves a flop at the top, so it gates AWREADY and ARREADY
+  // directly. A register here would cost the bank map drain a cycle.
+  logic out_of_reset_q;
+  logic accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign accept = accept_i && out_of_reset_q;
+
   // Read side
   logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0] credit_ok;
   logic ar_ready;
@@ -64,7 +82,7 @@ module hyd_port #(
       .ar_i(axi_req_i.ar),
       .ar_valid_i(axi_req_i.ar_valid),
       .ar_ready_o(ar_ready),
-      .accept_i(accept_i),
+      .accept_i(accept),
       .bankmap_i(reg_cfg_i.bankmap),
       .windows_i(reg_cfg_i.window),
       .default_part_i(reg_cfg_i.default_part[PortId]),
@@ -136,7 +154,7 @@ module hyd_port #(
       .w_i(axi_req_i.w),
       .w_valid_i(axi_req_i.w_valid),
       .w_ready_o(w_ready),
-      .accept_i(accept_i),
+      .accept_i(accept),
       .bankmap_i(reg_cfg_i.bankmap),
       .windows_i(reg_cfg_i.window),
       .default_part_i(reg_cfg_i.default_part[PortId]),
@@ -297,6 +315,8 @@ module hyd_port #(
 
   assert property (line_req_valid_o |-> line_req_o.port == PortIdWidth'(PortId))
   else $error("hyd_port: wrong port number on a line request");
+  assert property (!accept_i |-> !axi_rsp_o.ar_ready && !axi_rsp_o.aw_ready)
+  else $error("hyd_port: AWREADY or ARREADY while accept_i is low");
 `endif
 
 endmodule

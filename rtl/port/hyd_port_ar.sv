@@ -1,12 +1,13 @@
 // Read address stage and read line splitter
 //
-// The AR register doubles as the splitter state. Each cycle the splitter cuts
-// the next line piece off the burst, takes a reorder-buffer entry for it and
-// registers the hashed line request with its window attributes in the slot of
-// its slice and bank. The oldest slot whose buffer has a credit is offered, so
-// a request waiting for a full buffer holds up only later pieces to that same
-// buffer. A WRAP burst over several lines wraps at a line boundary, so a start
-// in mid-line gives that line two pieces.
+// An accepted AR waits in a two-entry queue, or goes straight to the splitter
+// when that is free. Each cycle the splitter cuts the next line piece off the
+// burst, takes a reorder-buffer entry for it and registers the hashed line
+// request with its window attributes in the slot of its slice and bank. The
+// oldest slot whose buffer has a credit is offered, so a request waiting for a
+// full buffer holds up only later pieces to that same buffer. A WRAP burst over
+// several lines wraps at a line boundary, so a start in mid-line gives that
+// line two pieces.
 module hyd_port_ar #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter int unsigned PortId = 0
@@ -46,6 +47,16 @@ module hyd_port_ar #(
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned NumSlots = Cfg.NumSlices * BanksPerSlice;
   localparam int unsigned SlotBits = $clog2(NumSlots);
+  localparam int unsigned ArQueueDepth = 2;
+
+  typedef struct packed {
+    logic [ReqIdWidth-1:0] id;
+    logic [AddrWidth-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [ReqUserWidth-1:0] user;
+  } ar_entry_t;
 
   // Splitter state (the AR register)
   logic split_valid_q;
@@ -59,7 +70,6 @@ module hyd_port_ar #(
   logic [LineOffsetWidth-1:0] beat_wrap_q;
   logic [ReqIdWidth-1:0] id_q;
   logic [ReqUserWidth-1:0] user_q;
-  logic out_of_reset_q;
 
   // Stage-2 request slots, one per slice and bank
   logic [NumSlots-1:0] slot_valid_q;
@@ -69,27 +79,77 @@ module hyd_port_ar #(
   logic ar_handshake;
   logic emit;
   logic stage2_free;
+  logic last_piece;
 
-  // Burst decode at the AR handshake
+  // AR queue
+  //
+  // ARREADY is the queue's free slot and accept_i, both flops, so it never
+  // waits on the hash, the request slots or the credits. An AR that finds the
+  // queue empty and the splitter taking goes straight in, which keeps the
+  // two-cycle path from AR to line request.
+  ar_entry_t ar_in;
+  ar_entry_t ar_head;
+  ar_entry_t ar_next;
+  logic ar_queue_full;
+  logic ar_queue_empty;
+  logic split_take;
+  logic ar_bypass;
+  logic ar_push;
+  logic ar_pop;
+  logic split_load;
+
+  always_comb begin
+    ar_in.id = ar_i.id;
+    ar_in.addr = ar_i.addr;
+    ar_in.len = ar_i.len;
+    ar_in.size = ar_i.size;
+    ar_in.burst = ar_i.burst;
+    ar_in.user = ar_i.user;
+  end
+
+  assign ar_ready_o = accept_i && !ar_queue_full;
+  assign ar_handshake = ar_valid_i && ar_ready_o;
+  assign split_take = !split_valid_q || (emit && last_piece);
+  assign ar_bypass = split_take && ar_queue_empty;
+  assign ar_push = ar_handshake && !ar_bypass;
+  assign ar_pop = split_take && !ar_queue_empty;
+  assign split_load = ar_pop || (ar_bypass && ar_handshake);
+  assign ar_next = ar_queue_empty ? ar_in : ar_head;
+
+  hyd_fifo #(
+      .Depth(ArQueueDepth),
+      .T(ar_entry_t)
+  ) u_ar_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ar_push),
+      .data_i (ar_in),
+      .full_o (ar_queue_full),
+      .pop_i  (ar_pop),
+      .data_o (ar_head),
+      .empty_o(ar_queue_empty),
+      .count_o()
+  );
+
+  // Burst decode as the splitter loads
   logic [ContainerWidth-1:0] container;
   logic is_fixed;
   logic is_wrap;
   logic wrap_in_line;
 
-  assign container = ContainerWidth'({1'b0, ar_i.len[3:0]} + 5'd1) << ar_i.size;
-  assign is_fixed = (ar_i.burst == BurstFixed);
-  assign is_wrap = (ar_i.burst == BurstWrap);
+  assign container = ContainerWidth'({1'b0, ar_next.len[3:0]} + 5'd1) << ar_next.size;
+  assign is_fixed = (ar_next.burst == BurstFixed);
+  assign is_wrap = (ar_next.burst == BurstWrap);
   assign wrap_in_line = is_wrap && (container <= ContainerWidth'(LineBytes));
 
   // Current piece
   logic [LineOffsetWidth-1:0] size_mask;
   logic [LineOffsetWidth-1:0] aligned_offset;
-  logic [PieceBeatWidth-1:0] line_beats;
-  logic [BeatCountWidth-1:0] piece_beats;
-  logic last_piece;
-  logic [LineAddrWidth-1:0] line_inc;
-  logic [LineAddrWidth-1:0] next_line;
-  logic [LineAddrWidth-1:0] wrap_mask_line;
+  logic [ PieceBeatWidth-1:0] line_beats;
+  logic [ BeatCountWidth-1:0] piece_beats;
+  logic [  LineAddrWidth-1:0] line_inc;
+  logic [  LineAddrWidth-1:0] next_line;
+  logic [  LineAddrWidth-1:0] wrap_mask_line;
 
   assign size_mask = LineOffsetWidth'((7'd1 << size_q) - 7'd1);
   assign aligned_offset = offset_q & ~size_mask;
@@ -152,17 +212,6 @@ module hyd_port_ar #(
   // Flow control
   assign stage2_free = !slot_valid_q[emit_slot] || slot_send[emit_slot];
   assign emit = split_valid_q && rob_free_valid_i && stage2_free;
-  assign ar_ready_o = out_of_reset_q && accept_i && rob_free_valid_i &&
-      (!split_valid_q || (emit && last_piece));
-  assign ar_handshake = ar_valid_i && ar_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
 
   // Splitter
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,12 +227,12 @@ module hyd_port_ar #(
       beat_wrap_q <= '0;
       id_q <= '0;
       user_q <= '0;
-    end else if (ar_handshake) begin
+    end else if (split_load) begin
       split_valid_q <= 1'b1;
-      line_q <= ar_i.addr[AddrWidth-1:LineOffsetWidth];
-      offset_q <= ar_i.addr[LineOffsetWidth-1:0];
-      left_q <= BeatCountWidth'(ar_i.len) + 1'b1;
-      size_q <= ar_i.size;
+      line_q <= ar_next.addr[AddrWidth-1:LineOffsetWidth];
+      offset_q <= ar_next.addr[LineOffsetWidth-1:0];
+      left_q <= BeatCountWidth'(ar_next.len) + 1'b1;
+      size_q <= ar_next.size;
       // A FIXED read is one line request whose beats all return the same bytes.
       // That is a legal answer, because AXI orders no beat of a burst against
       // writes from elsewhere. A WRAP inside one line is one piece as well.
@@ -191,8 +240,8 @@ module hyd_port_ar #(
       wrap_q <= is_wrap && !wrap_in_line;
       wrap_lines_q <= WrapLineWidth'((container >> LineOffsetWidth) - 1'b1);
       beat_wrap_q <= is_fixed ? '0 : LineOffsetWidth'(container - 1'b1);
-      id_q <= ar_i.id;
-      user_q <= ar_i.user;
+      id_q <= ar_next.id;
+      user_q <= ar_next.user;
     end else if (emit) begin
       split_valid_q <= !last_piece;
       line_q <= next_line;
@@ -254,7 +303,7 @@ module hyd_port_ar #(
 
   assign req_valid_o = |slot_ready;
   assign req_o = slot_req_q[pick_idx];
-  assign idle_o = !split_valid_q && !(|slot_valid_q);
+  assign idle_o = ar_queue_empty && !split_valid_q && !(|slot_valid_q);
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -271,6 +320,10 @@ module hyd_port_ar #(
   assert property (ar_handshake && ar_i.burst == BurstWrap |->
       ar_i.len inside {8'd1, 8'd3, 8'd7, 8'd15})
   else $error("hyd_port_ar: WRAP length not 2, 4, 8 or 16");
+
+  // Queued ARs wait only behind a busy splitter
+  assert property (!ar_queue_empty |-> split_valid_q)
+  else $error("hyd_port_ar: AR queued while the splitter is free");
 
   // A waiting slot keeps its request until it is sent
   for (genvar k = 0; k < NumSlots; k++) begin : gen_slot_check

@@ -4,7 +4,8 @@
 // acknowledges arrive on one lane per slice, several in a cycle, and take the
 // count down. An entry whose last line is out and whose count has reached zero
 // answers B once its predecessor with the same AWID has answered, so B keeps AW
-// order per AWID while different IDs pass each other.
+// order per AWID while different IDs pass each other. Answers wait in a
+// two-entry queue, so BREADY only pops it.
 module hyd_port_bresp #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter int unsigned TrackEntries = 32
@@ -34,6 +35,7 @@ module hyd_port_bresp #(
   localparam int unsigned LaneCountWidth = $clog2(Lanes + 1);
   // A burst of 256 beats of 32 bytes touches at most 129 lines
   localparam int unsigned PendingWidth = 8;
+  localparam int unsigned BQueueDepth = 2;
 
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0][ReqIdWidth-1:0] id_q;
@@ -46,20 +48,29 @@ module hyd_port_bresp #(
   logic [Entries-1:0][IdxWidth-1:0] next_q;
 
   // Free entry, found one cycle ahead
+  //
+  // Both answers are searched, with and without the offered entry, and
+  // alloc_i only picks one. It follows WVALID through the end of a burst, so
+  // it must not run through the search.
   logic free_valid_q;
   logic [IdxWidth-1:0] free_idx_q;
-  logic [Entries-1:0] free_after_alloc;
-  logic [IdxWidth-1:0] free_next;
+  logic [Entries-1:0] free_now;
+  logic [Entries-1:0] free_others;
+  logic [IdxWidth-1:0] first_free;
+  logic [IdxWidth-1:0] first_other;
 
   always_comb begin
-    free_after_alloc = ~valid_q;
-    if (alloc_i) begin
-      free_after_alloc[free_idx_q] = 1'b0;
-    end
-    free_next = '0;
+    free_now = ~valid_q;
+    free_others = free_now;
+    free_others[free_idx_q] = 1'b0;
+    first_free = '0;
+    first_other = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (free_after_alloc[e]) begin
-        free_next = IdxWidth'(e);
+      if (free_now[e]) begin
+        first_free = IdxWidth'(e);
+      end
+      if (free_others[e]) begin
+        first_other = IdxWidth'(e);
       end
     end
   end
@@ -68,9 +79,12 @@ module hyd_port_bresp #(
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
       free_idx_q   <= '0;
+    end else if (alloc_i) begin
+      free_valid_q <= |free_others;
+      free_idx_q   <= first_other;
     end else begin
-      free_valid_q <= |free_after_alloc;
-      free_idx_q   <= free_next;
+      free_valid_q <= |free_now;
+      free_idx_q   <= first_free;
     end
   end
 
@@ -118,27 +132,34 @@ module hyd_port_bresp #(
     pick_valid = |ready;
   end
 
-  // B register
-  logic b_valid_q;
-  hyd_req_b_t b_q;
+  // B queue
+  hyd_req_b_t b_answer;
+  logic b_queue_full;
+  logic b_queue_empty;
 
-  assign b_load = pick_valid && (!b_valid_q || b_ready_i);
+  assign b_load = pick_valid && !b_queue_full;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_q <= '0;
-    end else if (!b_valid_q || b_ready_i) begin
-      b_valid_q <= pick_valid;
-      if (pick_valid) begin
-        b_q.id   <= id_q[pick_idx];
-        b_q.resp <= (err_q[pick_idx] || ack_err[pick_idx]) ? RespSlverr : RespOkay;
-      end
-    end
+  always_comb begin
+    b_answer.id   = id_q[pick_idx];
+    b_answer.resp = (err_q[pick_idx] || ack_err[pick_idx]) ? RespSlverr : RespOkay;
   end
 
-  assign b_valid_o = b_valid_q;
-  assign b_o = b_q;
+  hyd_fifo #(
+      .Depth(BQueueDepth),
+      .T(hyd_req_b_t)
+  ) u_b_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (b_load),
+      .data_i (b_answer),
+      .full_o (b_queue_full),
+      .pop_i  (b_valid_o && b_ready_i),
+      .data_o (b_o),
+      .empty_o(b_queue_empty),
+      .count_o()
+  );
+
+  assign b_valid_o = !b_queue_empty;
 
   // Same-ID tail lookup
   logic [Entries-1:0] tail_match;
@@ -211,7 +232,7 @@ module hyd_port_bresp #(
     end
   end
 
-  assign idle_o = !(|valid_q) && !b_valid_q;
+  assign idle_o = !(|valid_q) && b_queue_empty;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

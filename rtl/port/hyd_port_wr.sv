@@ -1,10 +1,10 @@
-// Write address stage and line collector
+// Write address queue and line collector
 //
-// An accepted AW takes a write tracking entry and then owns the W channel until
-// its last beat. Beats are merged per 64-byte line (data, and a byte mask from
-// WSTRB and the narrow lane) in beat order, and the line goes out as one write
-// request when the burst leaves the line or ends. The window match runs on the
-// registered line address, in parallel with the merge.
+// An accepted AW waits in a two-entry queue, takes a write tracking entry and
+// then owns the W channel until its last beat. Beats are merged per 64-byte
+// line (data, and a byte mask from WSTRB and the narrow lane) in beat order,
+// and the line goes into a two-entry request queue when the burst leaves the
+// line or ends. AWREADY and WREADY look only at the fill of those queues.
 module hyd_port_wr #(
     parameter int unsigned PortId = 0,
     parameter int unsigned TrackEntries = 32
@@ -41,25 +41,23 @@ module hyd_port_wr #(
   localparam int unsigned PageWidth = PageOffsetWidth;
   localparam int unsigned LaneWidth = $clog2(StrbWidth);
   localparam logic [2:0] MaxSize = 3'd5;
+  localparam int unsigned AwQueueDepth = 2;
+  localparam int unsigned ReqQueueDepth = 2;
 
-  logic out_of_reset_q;
+  typedef struct packed {
+    logic [AddrWidth-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [ReqIdWidth-1:0] id;
+    logic [ReqUserWidth-1:0] user;
+    logic [PageWidth-1:0] wrap;
+  } aw_entry_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
-
-  // AW register
-  logic aw_valid_q;
-  logic [AddrWidth-1:0] aw_addr_q;
-  logic [7:0] aw_len_q;
-  logic [2:0] aw_size_q;
-  logic [ReqIdWidth-1:0] aw_id_q;
-  logic [ReqUserWidth-1:0] aw_user_q;
-  logic [PageWidth-1:0] aw_wrap_q;
+  // AW queue
+  aw_entry_t aw_in;
+  aw_entry_t aw_head;
+  logic aw_queue_full;
+  logic aw_queue_empty;
   logic [PageWidth-1:0] aw_wrap;
   logic [PageWidth-1:0] container;
   logic aw_handshake;
@@ -90,36 +88,38 @@ module hyd_port_wr #(
 
   logic w_handshake;
   logic coll_finish;
-  logic stage2_free;
+  logic req_queue_full;
 
-  assign aw_move = aw_valid_q && track_free_valid_i && (!coll_valid_q || coll_finish);
-  assign aw_ready_o = out_of_reset_q && accept_i && (!aw_valid_q || aw_move);
+  assign aw_move = !aw_queue_empty && track_free_valid_i && (!coll_valid_q || coll_finish);
+  assign aw_ready_o = accept_i && !aw_queue_full;
   assign aw_handshake = aw_valid_i && aw_ready_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_addr_q <= '0;
-      aw_len_q <= '0;
-      aw_size_q <= '0;
-      aw_id_q <= '0;
-      aw_user_q <= '0;
-      aw_wrap_q <= '0;
-    end else if (aw_handshake) begin
-      aw_valid_q <= 1'b1;
-      aw_addr_q <= aw_i.addr;
-      aw_len_q <= aw_i.len;
-      aw_size_q <= aw_i.size;
-      aw_id_q <= aw_i.id;
-      aw_user_q <= aw_i.user;
-      aw_wrap_q <= aw_wrap;
-    end else if (aw_move) begin
-      aw_valid_q <= 1'b0;
-    end
+  always_comb begin
+    aw_in.addr = aw_i.addr;
+    aw_in.len  = aw_i.len;
+    aw_in.size = aw_i.size;
+    aw_in.id   = aw_i.id;
+    aw_in.user = aw_i.user;
+    aw_in.wrap = aw_wrap;
   end
 
+  hyd_fifo #(
+      .Depth(AwQueueDepth),
+      .T(aw_entry_t)
+  ) u_aw_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (aw_handshake),
+      .data_i (aw_in),
+      .full_o (aw_queue_full),
+      .pop_i  (aw_move),
+      .data_o (aw_head),
+      .empty_o(aw_queue_empty),
+      .count_o()
+  );
+
   assign track_alloc_o = aw_move;
-  assign track_alloc_id_o = aw_id_q;
+  assign track_alloc_id_o = aw_head.id;
 
   // Current beat
   logic [PageWidth-1:0] size_mask;
@@ -169,7 +169,10 @@ module hyd_port_wr #(
   assign merged_mask = acc_mask_q | beat_mask;
 
   // W flow control
-  assign w_ready_o   = coll_valid_q && (!line_done || stage2_free);
+  //
+  // WREADY asks for a free request entry even for a beat that does not end its
+  // line, so it never waits on the arbiter or the credits.
+  assign w_ready_o   = coll_valid_q && !req_queue_full;
   assign w_handshake = w_valid_i && w_ready_o;
   assign coll_finish = w_handshake && (coll_left_q == BeatCountWidth'(1));
 
@@ -193,12 +196,12 @@ module hyd_port_wr #(
       end
       if (aw_move) begin
         coll_valid_q <= 1'b1;
-        coll_addr_q  <= aw_addr_q;
-        coll_left_q  <= BeatCountWidth'(aw_len_q) + 1'b1;
-        coll_size_q  <= aw_size_q;
-        coll_wrap_q  <= aw_wrap_q;
+        coll_addr_q  <= aw_head.addr;
+        coll_left_q  <= BeatCountWidth'(aw_head.len) + 1'b1;
+        coll_size_q  <= aw_head.size;
+        coll_wrap_q  <= aw_head.wrap;
         coll_tag_q   <= track_free_idx_i;
-        coll_user_q  <= aw_user_q;
+        coll_user_q  <= aw_head.user;
       end else if (coll_finish) begin
         coll_valid_q <= 1'b0;
       end
@@ -211,9 +214,32 @@ module hyd_port_wr #(
     end
   end
 
-  assign issue_o = w_handshake && line_done;
-  assign issue_tag_o = coll_tag_q;
-  assign issue_last_o = coll_left_q == BeatCountWidth'(1);
+  // Line issue to the tracking entries
+  //
+  // The tracker hears of an issued line a cycle late, which keeps WVALID off
+  // its entry logic. The slice acknowledge comes several cycles later still.
+  logic issue;
+  logic issue_q;
+  logic [TagWidth-1:0] issue_tag_q;
+  logic issue_last_q;
+
+  assign issue = w_handshake && line_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= 1'b0;
+      issue_tag_q <= '0;
+      issue_last_q <= 1'b0;
+    end else begin
+      issue_q <= issue;
+      issue_tag_q <= coll_tag_q;
+      issue_last_q <= coll_left_q == BeatCountWidth'(1);
+    end
+  end
+
+  assign issue_o = issue_q;
+  assign issue_tag_o = issue_tag_q;
+  assign issue_last_o = issue_last_q;
 
   // Window match on the real line
   logic [PartIdWidth-1:0] win_part;
@@ -235,40 +261,42 @@ module hyd_port_wr #(
       .event_en_o(win_event_en)
   );
 
-  // Stage-2 request register
-  logic req_valid_q;
-  hyd_line_req_t req_q;
+  // Request queue
+  hyd_line_req_t issue_req;
+  logic req_queue_empty;
 
-  assign stage2_free = !req_valid_q || req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else if (stage2_free) begin
-      req_valid_q <= issue_o;
-    end
+  always_comb begin
+    issue_req.write = 1'b1;
+    issue_req.line = line_hash(coll_addr_q[AddrWidth-1:LineOffsetWidth], bankmap_i);
+    issue_req.port = PortIdWidth'(PortId);
+    issue_req.tag = RobIdxWidth'(coll_tag_q);
+    issue_req.crit_beat = 1'b0;
+    issue_req.part = win_part;
+    issue_req.stash = win_stash;
+    issue_req.window_hit = win_hit;
+    issue_req.event_id = win_event_id;
+    issue_req.event_en = win_event_en;
+    issue_req.mask = merged_mask;
+    issue_req.data = merged_data;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (stage2_free && issue_o) begin
-      req_q.write <= 1'b1;
-      req_q.line <= line_hash(coll_addr_q[AddrWidth-1:LineOffsetWidth], bankmap_i);
-      req_q.port <= PortIdWidth'(PortId);
-      req_q.tag <= RobIdxWidth'(coll_tag_q);
-      req_q.crit_beat <= 1'b0;
-      req_q.part <= win_part;
-      req_q.stash <= win_stash;
-      req_q.window_hit <= win_hit;
-      req_q.event_id <= win_event_id;
-      req_q.event_en <= win_event_en;
-      req_q.mask <= merged_mask;
-      req_q.data <= merged_data;
-    end
-  end
+  hyd_fifo #(
+      .Depth(ReqQueueDepth),
+      .T(hyd_line_req_t)
+  ) u_req_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (issue),
+      .data_i (issue_req),
+      .full_o (req_queue_full),
+      .pop_i  (req_ready_i),
+      .data_o (req_o),
+      .empty_o(req_queue_empty),
+      .count_o()
+  );
 
-  assign req_valid_o = req_valid_q;
-  assign req_o = req_q;
-  assign idle_o = !aw_valid_q && !coll_valid_q && !req_valid_q;
+  assign req_valid_o = !req_queue_empty;
+  assign idle_o = aw_queue_empty && !coll_valid_q && req_queue_empty && !issue_q;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -299,6 +327,8 @@ module hyd_port_wr #(
   else $error("hyd_port_wr: line request changed while waiting");
   assert property (track_alloc_o |-> track_free_valid_i)
   else $error("hyd_port_wr: tracking entry taken while none is free");
+  assert property (req_ready_i |-> req_valid_o)
+  else $error("hyd_port_wr: line request taken while none waits");
 `endif
 
 endmodule
