@@ -389,10 +389,16 @@ from the memory model's contents, since the cache loses its dirty lines.
 Formal and model runs
 ---------------------
 
-The formal run proves the hash properties above, ordering in the reorder
-buffer (same-ID order, nothing lost or duplicated), and the MSHR and
-write-back buffer ownership rules at ``HydReducedCfg``. A bounded proof
-states its depth. The protocol models run through ``make model`` outside CI.
+``make formal`` proves the hash properties above, that the request
+crossbar delivers every request once to its slice and keeps credits, that
+the response return loses and duplicates no beat, keeps a line's two beats
+together and grants a waiting slice within six cycles, that the FIFO keeps
+order, and that the memory port never issues a fill read of a line while a
+write of that line waits for its B. The proofs are unbounded and listed with
+their configurations in ``formal/README.rst``. Ordering in the reorder buffer
+and MSHR and write-back buffer ownership are not proved yet and are checked
+only by simulation. The protocol models run through ``make model`` outside
+CI.
 
 Cover points
 ------------
