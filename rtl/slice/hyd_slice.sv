@@ -46,6 +46,30 @@ module hyd_slice
   // rather than lose an event
   localparam int unsigned NumErrSources = 2 * BanksPerSlice;
 
+  // Local copy of the partition and bank map settings
+  // The registers fan out to every slice and into the S1 decisions, so each
+  // slice takes them one cycle late. The registers never rely on a slice seeing
+  // a new setting in the cycle it is written.
+  hyd_part_cfg_t [NumPartitions-1:0] part_cfg_q;
+  hyd_bankmap_t bankmap_q;
+  hyd_reg_cfg_t reg_cfg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_cfg_q <= '0;
+      bankmap_q  <= '0;
+    end else begin
+      part_cfg_q <= reg_cfg_i.part;
+      bankmap_q  <= reg_cfg_i.bankmap;
+    end
+  end
+
+  always_comb begin
+    reg_cfg = reg_cfg_i;
+    reg_cfg.part = part_cfg_q;
+    reg_cfg.bankmap = bankmap_q;
+  end
+
   // Walker and maintenance
   logic [BanksPerSlice-1:0] walk_valid;
   hyd_op_e [BanksPerSlice-1:0] walk_op;
@@ -244,7 +268,7 @@ module hyd_slice
   ) u_part_counters (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .part_cfg_i(reg_cfg_i.part),
+      .part_cfg_i(reg_cfg.part),
       .write_through_i(write_through),
       .count_upd_i(count_upd),
       .dirty_req_i(dirty_req),
@@ -292,7 +316,7 @@ module hyd_slice
   ) u_marks (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .bankmap_i(reg_cfg_i.bankmap),
+      .bankmap_i(reg_cfg.bankmap),
       .upd_i(mshr_upd),
       .pass_done_i(pass_done),
       .pass_idx_i(pass_done_idx),
@@ -384,7 +408,7 @@ module hyd_slice
     ) u_pipe (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .reg_cfg_i(reg_cfg_i),
+        .reg_cfg_i(reg_cfg),
         .s0_i(s0_op),
         .s0_mask_i(s0_mask),
         .s0_data_i(s0_data),
@@ -455,7 +479,7 @@ module hyd_slice
     ) u_data (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .reg_cfg_i(reg_cfg_i),
+        .reg_cfg_i(reg_cfg),
         .s2_i(s2_stage),
         .s2_mask_i(s2_mask),
         .s2_data_i(s2_data),
@@ -482,7 +506,7 @@ module hyd_slice
   ) u_mshr_file (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .reg_cfg_i(reg_cfg_i),
+      .reg_cfg_i(reg_cfg),
       .lookup_line_i(mshr_lookup_line),
       .lookup_valid_i(mshr_lookup_valid),
       .lookup_match_o(mshr_lookup_match),
@@ -525,7 +549,7 @@ module hyd_slice
   ) u_wbb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .reg_cfg_i(reg_cfg_i),
+      .reg_cfg_i(reg_cfg),
       .lookup_line_i(wbb_lookup_line),
       .lookup_valid_i(wbb_lookup_valid),
       .lookup_match_o(wbb_lookup_match),
