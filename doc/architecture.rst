@@ -304,9 +304,10 @@ splitter cuts the next line piece off the burst, takes a free reorder entry
 for it, hashes the line, matches the windows and writes the request into one
 of eight slots (four in the edge build), one per slice bank. The oldest slot
 whose bank has a credit is offered to the port output, so a piece waiting for
-a full request buffer holds up only later pieces to that same buffer. ARREADY
-is high when the splitter is free, or about to send the last piece of its
-burst, and a reorder entry is free.
+a full request buffer holds up only later pieces to that same buffer. Accepted
+ARs wait in a two-entry queue, so ARREADY comes from the queue's count alone.
+An AR that finds the queue empty and the splitter free goes straight into the
+splitter, which keeps the idle path at two cycles.
 
 A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
@@ -331,9 +332,12 @@ An accepted AW takes one of 32 write tracking entries and then owns the W
 channel until its last beat. The collector merges the beats into a 512-bit
 line and a 64-bit byte mask (from WSTRB and the narrow lane) and registers
 the line as a write request when the burst leaves the line or ends. The window
-match runs on the collector's line address in parallel with the merge. A port
-has one write request register, so a write waiting for a credit stalls W but
-not the read side.
+match runs on the collector's line address in parallel with the merge.
+Accepted AWs wait in a two-entry queue, and finished lines in a two-entry
+write request queue, so AWREADY and WREADY come from queue counts. A write
+waiting for a credit stalls W once the request queue is full, but not the
+read side. The tracking entry hears of an issued line one cycle later, and B
+leaves from a two-entry queue.
 
 Slice acknowledges arrive on one lane per slice, several in a cycle, and
 count down the lines in flight of their tracking entry. An entry whose last

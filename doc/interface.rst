@@ -244,8 +244,10 @@ whose second misses, and then 64 bytes with ID 2 that hit. The two beats of
 ID 1's first line come first, ID 2's two beats may follow, and ID 1's last two
 beats come when its second line arrives from memory.
 
-ARREADY falls while the port's 64-entry reorder buffer has no room for the
-next line piece.
+ARREADY depends only on a two-entry AR queue in front of the read splitter.
+It falls once two accepted ARs wait behind a burst that is still being split,
+for example while the 64-entry reorder buffer has no room for the next line
+piece. AWREADY likewise depends only on a two-entry AW queue.
 
 Writes
 ~~~~~~

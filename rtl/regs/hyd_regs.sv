@@ -34,7 +34,7 @@ module hyd_regs #(
   localparam int unsigned NumErrKinds = ErrCountCount;
 
   // Wait after raising hold_requests before idle_i is trusted, because the
-  // accept signal of the ports is registered at the top and again in the ports.
+  // accept signal of the ports is registered at the top.
   localparam int unsigned DrainSettleCycles = 3;
   // Cycles for a new cap to reach the slices' S1 check and for every line that
   // turned dirty under the old cap to show in the slices' dirty counts.
