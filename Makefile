@@ -186,16 +186,16 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 
 # Formal
 # Each proof runs in SymbiYosys and its properties run again as concurrent
-# assertions in the simulator, on random stimulus. Every proof is by induction
-# (mode prove), so none has a bounded depth; see formal/README.rst.
+# assertions in the simulator, on random stimulus. Every proof is unbounded
+# (mode prove), so none states a depth. formal/README.rst lists them.
 FORMAL_OUT := $(ABS_OUT)/formal
-FORMAL_PROOFS := hash xbar rsp_return fifo mem_hold
-FORMAL_BENCHES := xbar rsp_return fifo mem_hold
+FORMAL_PROOFS := hash xbar rsp-return fifo mem-hold
+FORMAL_BENCHES := xbar rsp-return fifo mem-hold
 
 FORMAL_SRC_xbar := rtl/common/hyd_pkg.sv rtl/xbar/hyd_xbar.sv
-FORMAL_SRC_rsp_return := rtl/common/hyd_pkg.sv rtl/common/hyd_rr_arb.sv rtl/xbar/hyd_rsp_return.sv
+FORMAL_SRC_rsp-return := rtl/common/hyd_pkg.sv rtl/common/hyd_rr_arb.sv rtl/xbar/hyd_rsp_return.sv
 FORMAL_SRC_fifo := rtl/common/hyd_fifo.sv
-FORMAL_SRC_mem_hold := rtl/common/hyd_pkg.sv rtl/common/hyd_fifo.sv rtl/common/hyd_rr_arb.sv \
+FORMAL_SRC_mem-hold := rtl/common/hyd_pkg.sv rtl/common/hyd_fifo.sv rtl/common/hyd_rr_arb.sv \
   rtl/mem/hyd_mem_err_queue.sv rtl/mem/hyd_mem_fill_issue.sv rtl/mem/hyd_mem_port.sv
 
 # Tasks of a proof with more than one configuration
@@ -205,16 +205,18 @@ formal-start:
 	@rm -rf $(OUT)/results/formal
 
 # A proof passes only if every task ends in PASS; a timeout or an undecided
-# induction fails it.
+# induction fails it. File names spell the proof's name with underscores.
+formal_file = $(subst -,_,$(1))
+
 formal-%-proof: formal-start
 	$(call check,formal,$*-proof,mkdir -p $(FORMAL_OUT) && cd formal && \
 	  if [ -n "$(FORMAL_TASKS_$*)" ]; then \
 	    for task in $(FORMAL_TASKS_$*); do \
-	      sby -f -d $(FORMAL_OUT)/$*_$$task $*.sby $$task && \
-	      grep -q "^PASS" $(FORMAL_OUT)/$*_$$task/status || exit 1; \
+	      sby -f -d $(FORMAL_OUT)/$*-$$task $(call formal_file,$*).sby $$task && \
+	      grep -q "^PASS" $(FORMAL_OUT)/$*-$$task/status || exit 1; \
 	    done; \
 	  else \
-	    sby -f -d $(FORMAL_OUT)/$* $*.sby && grep -q "^PASS" $(FORMAL_OUT)/$*/status; \
+	    sby -f -d $(FORMAL_OUT)/$* $(call formal_file,$*).sby && grep -q "^PASS" $(FORMAL_OUT)/$*/status; \
 	  fi)
 
 formal-hash-sim: formal-start
@@ -222,8 +224,9 @@ formal-hash-sim: formal-start
 	  $(SIM_TOP) hyd_hash_tb $(SIM_SEED) 1 && grep -q '^PASS hash_properties' $(OUT)/log/formal/hash-sim.log)
 
 formal-%-sim: formal-start
-	$(call check,formal,$*-sim,$(SIM) $(FORMAL_SRC_$*) formal/hyd_$*_prop.sv formal/hyd_$*_tb.sv \
-	  $(SIM_TOP) hyd_$*_tb $(SIM_SEED) 1 && grep -q '^PASS $*_properties' $(OUT)/log/formal/$*-sim.log)
+	$(call check,formal,$*-sim,$(SIM) $(FORMAL_SRC_$*) formal/hyd_$(call formal_file,$*)_prop.sv \
+	  formal/hyd_$(call formal_file,$*)_tb.sv $(SIM_TOP) hyd_$(call formal_file,$*)_tb $(SIM_SEED) 1 && \
+	  grep -q '^PASS $(call formal_file,$*)_properties' $(OUT)/log/formal/$*-sim.log)
 
 formal: $(foreach p,$(FORMAL_PROOFS),formal-$(p)-proof) formal-hash-sim \
   $(foreach b,$(FORMAL_BENCHES),formal-$(b)-sim)
@@ -249,11 +252,16 @@ synth: $(foreach b,$(BUILDS),synth-$(b))
 # merges them. Only the RTL files of the build's list are counted, and
 # lint/coverage.vlt holds the exclusions, each with its reason. The RAM wrappers are
 # plain arrays here (same function as the macro tiles), which keeps the build short.
-# The report is written to $(OUT)/coverage/$(BUILD), and the check fails below
-# COV_GOAL percent of lines or of branches.
+# The report is written to $(OUT)/coverage/$(BUILD). The check fails below
+# COV_GOAL percent of lines or of branches, and when a cover point of the test plan
+# is not met. A plan entry is matched by a cover property or a coverpoint of the
+# same name, and is met when every bin of it was hit.
 COV_OUT := $(OUT)/coverage/$(BUILD)
 COV_GROUP := coverage-$(BUILD)
 COV_GOAL := 90
+COV_PLAN := doc/testplan.rst
+# The array build has a memory port per slice, so no two slices contend for one
+COV_PLAN_SKIP_array := edge_arbitration
 COV_UNIT_JOBS ?= 2
 VERILATOR_COV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --coverage-line --coverage-user +define+HYD_BEHAVIORAL_RAM \
@@ -290,17 +298,46 @@ COV_RUNS_xbar := $(foreach s,1 2 3,+seed=$(s)@+verilator+seed+$(s))
 
 # Report: lines and branches per unit over the counted files, and the uncovered
 # runs of lines. A line counts when a coverage point spans it, and a branch is an
-# if, else or case item. Points are merged over instances and parameter sets.
+# arm of an if, else if, case or ?: operator. Points are merged over
+# instances and parameter sets. Points between `ifndef SYNTHESIS and its `else or
+# `endif are assertion code and not counted.
 define COV_REPORT
-FNR == NR { counted[$$1] = 1; next }
+function mark_assertions(file, source, text, number, depth, skip) {
+  source = root "/" file; number = 0; depth = 0; skip = 0
+  while ((getline text < source) > 0) {
+    number++
+    if (text ~ /^[ \t]*`if(n?def)[ \t]/) {
+      depth++
+      if (!skip && text ~ /^[ \t]*`ifndef[ \t]+SYNTHESIS/) skip = depth
+    } else if (text ~ /^[ \t]*`(else|elsif)/ && skip == depth) {
+      skip = 0
+    } else if (text ~ /^[ \t]*`endif/) {
+      if (skip == depth) skip = 0
+      depth--
+    }
+    if (skip) assertion[file, number] = 1
+  }
+  close(source)
+}
+FILENAME == ARGV[1] { counted[$$1] = 1; mark_assertions($$1); next }
+FILENAME == ARGV[2] { plan[$$1] = 0; plan_order[++plan_size] = $$1; next }
 /^C '/ {
   count = $$NF + 0; text = $$0
   sub(/^C '/, "", text); sub(/' [0-9]+$$/, "", text)
   fields = split(text, pairs, "\001")
   for (key in point) delete point[key]
   for (i = 1; i <= fields; i++) { split(pairs[i], pair, "\002"); point[pair[1]] = pair[2] }
+  if (point["t"] == "user" || point["t"] == "covergroup") {
+    names = (point["t"] == "user") ? point["o"] : point["h"]
+    parts = split(names, name, ".")
+    if (point["t"] == "covergroup") parts--
+    for (i = 1; i <= parts; i++) if (name[i] in plan) {
+      plan[name[i]]++; plan_hit[name[i]] += (count > 0)
+    }
+    next
+  }
   file = point["f"]
-  if (!(file in counted)) next
+  if (!(file in counted) || ((file, point["l"]) in assertion)) next
   span = ("S" in point) ? point["S"] : point["l"]
   ranges = split(span, range, ",")
   for (r = 1; r <= ranges; r++) {
@@ -311,7 +348,7 @@ FNR == NR { counted[$$1] = 1; next }
       if (count > 0) lines[key] = 1
     }
   }
-  if (point["t"] == "branch" || point["o"] == "case") {
+  if (point["o"] != "block") {
     key = file SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["o"]
     if (!(key in branches)) branches[key] = 0
     if (count > 0) branches[key] = 1
@@ -328,6 +365,7 @@ END {
   for (key in branches) {
     split(key, part, SUBSEP); unit = unit_of(part[1]); units[unit] = 1
     branch_total[unit]++; branch_hit[unit] += branches[key]
+    if (!branches[key]) printf "%s:%d %s\n", part[1], part[2], part[4] > missed
   }
   for (unit in units) {
     printf "%-8s %5d of %5d  %5.1f%%   %5d of %5d  %5.1f%%\n", unit, line_hit[unit], line_total[unit], \
@@ -338,6 +376,13 @@ END {
   }
   printf "%.1f %.1f %d %d %d %d\n", percent(all_line_hit, all_lines), percent(all_branch_hit, all_branches), \
     all_line_hit, all_lines, all_branch_hit, all_branches > total
+  for (i = 1; i <= plan_size; i++) {
+    entry = plan_order[i]
+    if (!plan[entry]) status = "absent"
+    else if (plan_hit[entry] < plan[entry]) status = "missed " plan_hit[entry] " of " plan[entry]
+    else status = "met"
+    printf "%s %s\n", entry, status > covers
+  }
   for (file in files) {
     start = 0; size = 0
     for (line = 1; line <= last[file] + 1; line++) {
@@ -398,30 +443,48 @@ coverage-unit-%: coverage-start
 	fi
 
 coverage: coverage-build $(addprefix coverage-run-,$(TEST_RUNS)) $(addprefix coverage-unit-,$(COV_UNITS))
-	@cd $(COV_OUT) && printf '%s\n' "$$COV_REPORT" > report.awk && if ls data/*.dat > /dev/null 2>&1; then \
-	  grep '^rtl/' $(ABS_OUT)/flist/$(BUILD).f > counted.txt; \
+	@printf '%s\n' "$$COV_REPORT" > $(COV_OUT)/report.awk
+	@if ls $(COV_OUT)/data/*.dat > /dev/null 2>&1; then \
+	  cd $(COV_OUT) && grep '^rtl/' $(ABS_OUT)/flist/$(BUILD).f > counted.txt && \
+	  awk '$$0 == "Cover points" { on = 1 } on && /^   \* - ``/' $(CURDIR)/$(COV_PLAN) | \
+	    grep -o '``[A-Za-z0-9_]*``' | tr -d '`' | grep -vxF -f <(printf '%s\n' $(COV_PLAN_SKIP_$(BUILD))) \
+	    > plan.txt && \
 	  verilator_coverage --write all.dat data/*.dat && \
 	  verilator_coverage --write-info coverage.info all.dat && \
-	  verilator_coverage --annotate annotated all.dat > annotate.log && \
-	  awk -v table=units.txt -v total=total.txt -v uncovered=gaps.txt -f report.awk counted.txt all.dat && \
-	  sort -k 1,1nr -k 2 gaps.txt > uncovered.txt && \
+	  awk -v root=$(CURDIR) -v table=units.txt -v total=total.txt -v uncovered=gaps.txt -v missed=missed.txt \
+	    -v covers=covers.txt -f report.awk counted.txt plan.txt all.dat && \
+	  sort -k 1,1nr -k 2 gaps.txt > uncovered.txt && sort -t : -k 1,1 -k 2n missed.txt > branches.txt && \
 	  { printf 'RTL coverage of the %s build, top-level tests and unit testbenches\n\n' $(BUILD); \
-	    printf '%-8s %-23s  %s\n' unit 'lines' 'branches'; sort units.txt; \
+	    printf '%-8s %-23s  %s\n' unit lines branches; sort units.txt; \
 	    awk '{ printf "%-8s %5d of %5d  %5.1f%%   %5d of %5d  %5.1f%%\n", "total", $$3, $$4, $$1, $$5, $$6, $$2 }' total.txt; \
 	    if ls data/top-*.dat > /dev/null 2>&1; then \
 	      verilator_coverage --write top.dat data/top-*.dat && \
-	      awk -v table=/dev/null -v total=top-total.txt -v uncovered=/dev/null -f report.awk counted.txt top.dat && \
+	      awk -v root=$(CURDIR) -v table=top-units.txt -v total=top-total.txt -v uncovered=/dev/null -v missed=/dev/null \
+	        -v covers=/dev/null -f report.awk counted.txt plan.txt top.dat && \
 	      awk '{ printf "\nTop-level tests alone: lines %.1f%%, branches %.1f%%\n", $$1, $$2 }' top-total.txt; fi; \
-	    printf 'Largest uncovered runs of lines:\n'; head -n 20 uncovered.txt; } | tee summary.txt; \
-	  if awk -v goal=$(COV_GOAL) '{ exit !($$1 >= goal && $$2 >= goal) }' total.txt; then \
-	    echo "PASS 1 0" > $(ABS_OUT)/results/$(COV_GROUP)/goal; \
+	    printf '\nLargest uncovered runs of lines (all in uncovered.txt, sources in annotated/):\n'; \
+	    head -n 20 uncovered.txt; printf '\nUncovered branches (all in branches.txt):\n'; \
+	    head -n 20 branches.txt; \
+	    printf '\nCover points of the test plan: %d of %d met, %d absent from the testbench (covers.txt)\n' \
+	      $$(grep -c ' met$$' covers.txt) $$(wc -l < plan.txt) $$(grep -c ' absent$$' covers.txt); \
+	    grep -v ' met$$' covers.txt | head -n 20; } | tee summary.txt && cd $(CURDIR) && \
+	  verilator_coverage --annotate $(COV_OUT)/annotated $(COV_OUT)/all.dat > $(COV_OUT)/annotate.log && \
+	  if awk -v goal=$(COV_GOAL) '{ exit !($$1 >= goal && $$2 >= goal) }' $(COV_OUT)/total.txt; then \
+	    echo "PASS 1 0" > $(OUT)/results/$(COV_GROUP)/goal; \
 	  else \
-	    echo "FAIL 0 1 below $(COV_GOAL)% ($$(awk '{ print "lines " $$1 "%, branches " $$2 "%" }' total.txt))" \
-	      > $(ABS_OUT)/results/$(COV_GROUP)/goal; \
+	    echo "FAIL 0 1 below $(COV_GOAL)% ($$(awk '{ print "lines " $$1 "%, branches " $$2 "%" }' \
+	      $(COV_OUT)/total.txt))" > $(OUT)/results/$(COV_GROUP)/goal; \
 	    echo "  FAIL  coverage below $(COV_GOAL)% of lines or branches"; \
-	  fi; \
-	else echo "FAIL 0 1 no coverage data" > $(ABS_OUT)/results/$(COV_GROUP)/goal; \
-	  echo "coverage: no test produced coverage data"; fi
+	  fi && \
+	  if [ -s $(COV_OUT)/plan.txt ] && ! grep -qv ' met$$' $(COV_OUT)/covers.txt; then \
+	    echo "PASS 1 0" > $(OUT)/results/$(COV_GROUP)/cover-points; \
+	  else \
+	    echo "FAIL 0 1 $$(grep -cv ' met$$' $(COV_OUT)/covers.txt) cover points not met" \
+	      > $(OUT)/results/$(COV_GROUP)/cover-points; \
+	    echo "  FAIL  cover points of the test plan not met ($(COV_OUT)/covers.txt)"; \
+	  fi || { echo "FAIL 0 1 report" > $(ABS_OUT)/results/$(COV_GROUP)/goal; echo "  FAIL  coverage report"; }; \
+	else echo "FAIL 0 1 no coverage data" > $(OUT)/results/$(COV_GROUP)/goal; \
+	  echo "  FAIL  no test produced coverage data"; fi
 	$(call summary,$(COV_GROUP))
 
 # Mutants
