@@ -10,6 +10,7 @@ module hyd_tag_arrays
     parameter hyd_cfg_t Cfg = HydArrayCfg
 ) (
     input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
     input  logic                                                           lookup_i,
     input  logic                                                           init_i,
     input  logic           [$clog2(Cfg.SetsPerSlice)-2:0]                  set_i,
@@ -111,6 +112,7 @@ module hyd_tag_arrays
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
+  default disable iff (!rst_ni);
 
   assert property (tag_we_i |-> !lookup_i && !init_i)
   else $error("hyd_tag_arrays: tag RAM used twice in one cycle");

@@ -226,6 +226,7 @@ module hyd_tag_pipe
       .Cfg(Cfg)
   ) u_arrays (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .lookup_i    (s0_lookup),
       .init_i      (s0_init),
       .set_i       (bank_set(s0_i.line)),
