@@ -14,3 +14,7 @@ SYNTH := tools/synth.sh
 
 # Versions for tools/README.rst
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# Random start: every flop and memory of the build top starts from values drawn
+# from the seed, so nothing may rely on an initial value
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
