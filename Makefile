@@ -140,7 +140,8 @@ test-run-%: test-start
 	log=$(TEST_OUT)/$$name.$$seed.log; start=$$SECONDS; \
 	if [ -f $(OUT)/results/$(TEST_GROUP)/flist ]; then echo "file list missing" > $$log; rc=1; else \
 	timeout $(TEST_TIMEOUT) $(SIM) -f $(OUT)/flist/$(BUILD).f -f $(TB_F) $(SIM_TOP) $(TB_TOP) \
-	  $(SIM_SEED) $$seed $(SIM_DEFINES_$(BUILD)) +TEST=$$name +SEED=$$seed > $$log 2>&1; rc=$$?; fi; \
+	  $(SIM_SEED) $$seed $(call SIM_RANDOM_START,$$seed,$(TOP_$(BUILD))) $(SIM_DEFINES_$(BUILD)) \
+	  +TEST=$$name +SEED=$$seed > $$log 2>&1; rc=$$?; fi; \
 	if [ $$rc -eq 0 ] && grep -q "^PASS $$name\b" $$log && ! grep -q '^FAIL' $$log; then result=pass; \
 	elif [ $$rc -eq 124 ]; then result="time-out after $(TEST_TIMEOUT) s"; \
 	else result="$$(grep -m 1 -E '^FAIL|ERROR|Error' $$log | cut -c 1-120)"; result="$${result:-exit $$rc}"; fi; \
