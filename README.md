@@ -78,8 +78,10 @@ ends with a line `N passed, N failed`.
 
 ## Measured results
 
-Figures from `make test BUILD=array` (the test's `MEASURE` lines), `make cq-hit-rate`
-and `make synth`, run on the commit that added this table.
+Each figure comes from the make target in the last column (for tests, the test's
+`MEASURE` lines). The test, mutant and synthesis figures were taken on the RTL of
+the commit that added this table, and the coverage figure before the last
+changes to the slice's issue stage and the port's ready queues.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
@@ -98,12 +100,12 @@ and `make synth`, run on the commit that added this table.
 
 Verilator places coverage points only in procedural code, so the coverage figure
 counts about 3,000 of the RTL's 12,800 lines. The synthesis figures are the tool's
-estimate after buffering; its timing before any repair, with ideal clocks, shows a
+estimate after buffering. Its timing before any repair, with ideal clocks, shows a
 worst slack of -1.46 ns on the array build.
 
 ## Known issues
 
-Work may land with these. A release has none of the first kind.
+A release needs each of these closed.
 
 - Hits wait longer than 40 cycles under 80% load (`load_80`, known in the test list).
   The response return serves slices and a slice serves its queues by round robin
