@@ -108,6 +108,7 @@ package hyd_tb_pkg;
   `include "hyd_test_errors.svh"
   `include "hyd_test_regs.svh"
   `include "hyd_test_model.svh"
+  `include "hyd_test_corner.svh"
   `include "hyd_test_registry.svh"
 
 endpackage

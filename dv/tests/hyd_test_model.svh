@@ -1514,6 +1514,6 @@ function automatic hyd_test_base create_model_test(string name, hyd_env env);
       t14 = new(env);
       return t14;
     end
-    default: return null;
+    default: return create_corner_test(name, env);
   endcase
 endfunction
