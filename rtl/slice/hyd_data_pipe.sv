@@ -23,7 +23,7 @@ module hyd_data_pipe
     output logic                               data_write_o,
     output logic                               wbb_pass_end_o,
     output logic                               wbb_write_o,
-    output hyd_wb_line_t                       wbb_line_o,
+    output hyd_wb_req_t                        wbb_line_o,
     output logic                               rd_push_o,
     output logic           [  PortIdWidth-1:0] rd_port_o,
     output hyd_rsp_line_t                      rd_line_o,

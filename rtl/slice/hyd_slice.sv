@@ -154,7 +154,7 @@ module hyd_slice
   logic [BanksPerSlice-1:0] wbb_spare_ok;
   logic [BanksPerSlice-1:0] wbb_pass_end;
   logic [BanksPerSlice-1:0] wbb_write;
-  hyd_wb_line_t [BanksPerSlice-1:0] wbb_line;
+  hyd_wb_req_t [BanksPerSlice-1:0] wbb_line;
   logic copy_valid;
   logic [WbbIdxWidth-1:0] copy_idx;
   logic [LineDataWidth-1:0] copy_data;

@@ -99,14 +99,6 @@ package hyd_slice_pkg;
     logic [LineDataWidth-1:0] data;
   } hyd_mshr_view_t;
 
-  // Line for the write-back buffer
-  typedef struct packed {
-    logic [LineAddrWidth-1:0] line;
-    logic [LineMaskWidth-1:0] mask;
-    logic [WordsPerLine-1:0]  poison;
-    logic [LineDataWidth-1:0] data;
-  } hyd_wb_line_t;
-
   // Read response waiting for the return path
   typedef struct packed {
     logic [RobIdxWidth-1:0] tag;

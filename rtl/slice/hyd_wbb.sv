@@ -37,7 +37,7 @@ module hyd_wbb
     output logic         [BanksPerSlice-1:0]                        spare_ok_o,
     input  logic         [BanksPerSlice-1:0]                        pass_end_i,
     input  logic         [BanksPerSlice-1:0]                        write_i,
-    input  hyd_wb_line_t [BanksPerSlice-1:0]                        line_i,
+    input  hyd_wb_req_t  [BanksPerSlice-1:0]                        line_i,
     output logic                                                    wb_valid_o,
     output hyd_wb_req_t                                             wb_o,
     input  logic                                                    wb_ready_i,
