@@ -9,11 +9,7 @@ defines=""
 [ "${CONFIG:-array}" = edge ] && defines="PORT_TB_EDGE"
 
 # Simulator command line, from the tool include
-tool_var() { printf 'include tools/tools.mk\nprint:\n\t@echo $(%s)\n' "$1" | make -s --no-print-directory -f - print; }
-sim=$(tool_var SIM) || sim=""
-sim_top=$(tool_var SIM_TOP) || sim_top=""
-sim_seed=$(tool_var SIM_SEED) || sim_seed=""
-sim_define=$(tool_var SIM_DEFINE) || sim_define=""
+. dv/unit/sim_vars.sh
 
 # A run passes on exit 0 with its own summary line
 passed=0

@@ -10,11 +10,7 @@ out=${OUT:-build/unit/regs}
 mkdir -p "$out"
 
 # The simulator's command line comes from the tool include
-tool() { sed -n "s/^$1 := //p" tools/tools.mk; }
-sim=$(tool SIM)
-sim_top=$(tool SIM_TOP)
-sim_seed=$(tool SIM_SEED)
-sim_define=$(tool SIM_DEFINE)
+. dv/unit/sim_vars.sh
 
 passed=0
 failed=0

@@ -12,12 +12,7 @@ top=throttle_tb
 mkdir -p "$out"
 
 # The simulator's command line comes from the tool include
-tool_var() {
-  make -s --no-print-directory -f tools/tools.mk -f - show <<< "show: ; @echo \$($1)"
-}
-sim=$(tool_var SIM)
-sim_top=$(tool_var SIM_TOP)
-sim_seed=$(tool_var SIM_SEED)
+. dv/unit/sim_vars.sh
 
 passed=0
 failed=0
