@@ -42,6 +42,14 @@ package hyd_pkg;
   localparam int unsigned CounterWidth = 32;
   localparam int unsigned WindowSizeWidth = 5;
 
+  // Bank request buffers keep reads and writes apart, each kind with its own credits
+  localparam int unsigned NumReqKinds = 2;
+  localparam int unsigned KindRead = 0;
+  localparam int unsigned KindWrite = 1;
+
+  // Age stamps, taken at the port's AR or AW handshake from a free-running count
+  localparam int unsigned AgeWidth = 12;
+
   // AXI widths
   localparam int unsigned ReqIdWidth = 8;
   localparam int unsigned ReqUserWidth = 6;
@@ -121,6 +129,19 @@ package hyd_pkg;
       TrackerEntries: 16,
       ReqBufDepth: 4
   };
+
+  // One wait-queue entry per read that the ports can have outstanding
+  function automatic int unsigned wait_queue_depth(hyd_cfg_t cfg);
+    return cfg.NumReqPorts * cfg.RobEntries;
+  endfunction
+
+  // Stamp a was taken strictly before stamp b. Stamps compare correctly while
+  // they lie less than half the count range apart.
+  function automatic logic age_older(logic [AgeWidth-1:0] a, logic [AgeWidth-1:0] b);
+    logic [AgeWidth-1:0] diff;
+    diff = b - a;
+    return (diff != '0) && !diff[AgeWidth-1];
+  endfunction
 
   // Address layout
   function automatic int unsigned slice_bits(hyd_cfg_t cfg);
@@ -265,6 +286,7 @@ package hyd_pkg;
     logic [LineAddrWidth-1:0] line;
     logic [PortIdWidth-1:0] port;
     logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0] age;
     logic crit_beat;
     logic [PartIdWidth-1:0] part;
     logic stash;
@@ -278,6 +300,7 @@ package hyd_pkg;
   // Slice to port read beat
   typedef struct packed {
     logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0] age;
     logic beat;
     logic last;
     logic err;
