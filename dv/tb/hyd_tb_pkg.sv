@@ -109,6 +109,10 @@ package hyd_tb_pkg;
   `include "hyd_test_regs.svh"
   `include "hyd_test_model.svh"
   `include "hyd_test_corner.svh"
+  `include "hyd_test_hitpath.svh"
+  `include "hyd_test_counter.svh"
+  `include "hyd_test_mutant.svh"
+  `include "hyd_test_queue_model.svh"
   `include "hyd_test_registry.svh"
 
 endpackage

@@ -349,6 +349,6 @@ function automatic hyd_test_base create_corner_test(string name, hyd_env env);
       same_id = new(env);
       return same_id;
     end
-    default: return null;
+    default: return create_hitpath_test(name, env);
   endcase
 endfunction
