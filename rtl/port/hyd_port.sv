@@ -1,10 +1,10 @@
 // Requester port front end
 //
 // The AXI4 slave side splits reads into line pieces with reorder-buffer entries
-// and collects writes into whole-line requests. Both sources hold one hashed
-// line request each, and an age-bounded round robin sends at most one per cycle
-// to the crossbar, each only with a credit for its slice and bank, so a source
-// stuck on one buffer never holds up the other. The AXI outputs come from the
+// and collects writes into whole-line requests, each stamped with the age count
+// at its AR or AW handshake. Reads and writes use separate credits per slice
+// bank, so neither side waits for the other's buffers, and the older of the two
+// offered requests goes out, one per cycle. The AXI outputs come from the
 // port's queues and accept_i alone, never from the hash, the slots or the credits.
 module hyd_port #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
@@ -12,20 +12,20 @@ module hyd_port #(
     parameter type axi_rsp_t = hyd_pkg::hyd_req_axi_rsp_t,
     parameter int unsigned PortId = 0
 ) (
-    input  logic                                                                   clk_i,
-    input  logic                                                                   rst_ni,
-    input  axi_req_t                                                               axi_req_i,
-    output axi_rsp_t                                                               axi_rsp_o,
-    input  hyd_pkg::hyd_reg_cfg_t                                                  reg_cfg_i,
-    input  logic                                                                   accept_i,
-    output logic                                                                   line_req_valid_o,
-    output hyd_pkg::hyd_line_req_t                                                 line_req_o,
-    input  logic                   [Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0] credit_i,
-    input  logic                                                                   rd_beat_valid_i,
-    input  hyd_pkg::hyd_rd_beat_t                                                  rd_beat_i,
-    input  logic                   [Cfg.NumSlices-1:0]                             ack_valid_i,
-    input  hyd_pkg::hyd_wr_ack_t   [Cfg.NumSlices-1:0]                             ack_i,
-    output logic                                                                   idle_o
+    input logic clk_i,
+    input logic rst_ni,
+    input axi_req_t axi_req_i,
+    output axi_rsp_t axi_rsp_o,
+    input hyd_pkg::hyd_reg_cfg_t reg_cfg_i,
+    input logic accept_i,
+    output logic line_req_valid_o,
+    output hyd_pkg::hyd_line_req_t line_req_o,
+    input logic [Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] credit_i,
+    input logic rd_beat_valid_i,
+    input hyd_pkg::hyd_rd_beat_t rd_beat_i,
+    input logic [Cfg.NumSlices-1:0] ack_valid_i,
+    input hyd_pkg::hyd_wr_ack_t [Cfg.NumSlices-1:0] ack_i,
+    output logic idle_o
 );
 
   import hyd_pkg::*;
@@ -53,6 +53,17 @@ module hyd_port #(
 
   assign accept = accept_i && out_of_reset_q;
 
+  // Age count, the same in every port because all leave reset together
+  logic [AgeWidth-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
   // Read side
   logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0] credit_ok;
   logic ar_ready;
@@ -72,6 +83,16 @@ module hyd_port #(
   logic r_valid;
   hyd_req_r_t r_beat;
   logic rob_idle;
+  logic [LineAddrWidth-1:0] check_line;
+  logic [ReqIdWidth-1:0] check_id;
+  logic own_valid;
+  logic [RobIdxBits-1:0] own_idx;
+  logic park;
+  hyd_line_req_t emit_req;
+  logic unpark_valid;
+  hyd_line_req_t unpark_req;
+  logic unpark_take;
+  logic [Cfg.RobEntries-1:0][ReqIdWidth-1:0] rob_entry_id;
 
   hyd_port_ar #(
       .Cfg(Cfg),
@@ -79,6 +100,7 @@ module hyd_port #(
   ) u_ar (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .age_i(age_q),
       .ar_i(axi_req_i.ar),
       .ar_valid_i(axi_req_i.ar_valid),
       .ar_ready_o(ar_ready),
@@ -95,6 +117,15 @@ module hyd_port #(
       .rob_alloc_wrap_o(rob_alloc_wrap),
       .rob_alloc_beats_o(rob_alloc_beats),
       .rob_alloc_last_o(rob_alloc_last),
+      .check_line_o(check_line),
+      .check_id_o(check_id),
+      .own_valid_o(own_valid),
+      .own_idx_o(own_idx),
+      .park_i(park),
+      .emit_req_o(emit_req),
+      .unpark_valid_i(unpark_valid),
+      .unpark_req_i(unpark_req),
+      .unpark_take_o(unpark_take),
       .credit_ok_i(credit_ok),
       .req_valid_o(rd_req_valid),
       .req_o(rd_req),
@@ -121,7 +152,30 @@ module hyd_port #(
       .r_valid_o(r_valid),
       .r_o(r_beat),
       .r_ready_i(axi_req_i.r_ready),
+      .entry_id_o(rob_entry_id),
       .idle_o(rob_idle)
+  );
+
+  hyd_port_park #(
+      .Cfg(Cfg),
+      .PortId(PortId)
+  ) u_park (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_line_i(check_line),
+      .check_id_i(check_id),
+      .own_valid_i(own_valid),
+      .own_idx_i(own_idx),
+      .park_o(park),
+      .alloc_i(rob_alloc),
+      .alloc_idx_i(rob_free_idx),
+      .alloc_req_i(emit_req),
+      .entry_id_i(rob_entry_id),
+      .rd_beat_valid_i(rd_beat_valid_i),
+      .rd_beat_tag_i(rd_beat_i.tag),
+      .unpark_valid_o(unpark_valid),
+      .unpark_req_o(unpark_req),
+      .unpark_take_i(unpark_take)
   );
 
   // Write side
@@ -148,6 +202,7 @@ module hyd_port #(
   ) u_wr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .age_i(age_q),
       .aw_i(axi_req_i.aw),
       .aw_valid_i(axi_req_i.aw_valid),
       .aw_ready_o(aw_ready),
@@ -204,87 +259,77 @@ module hyd_port #(
     axi_rsp_o.r = r_beat;
   end
 
-  // Credits per slice and bank
-  logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0][CreditWidth-1:0] credit_q;
-  logic [SliceBits-1:0] rd_slice;
-  logic rd_bank;
+  // Credits per slice bank and kind
+  logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0][CreditWidth-1:0] credit_q;
   logic [SliceBits-1:0] wr_slice;
   logic wr_bank;
   logic [SliceBits-1:0] out_slice;
   logic out_bank;
-  logic rd_credit_ok;
+  logic out_kind;
   logic wr_credit_ok;
+  logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] spend;
 
-  assign rd_slice = rd_req.line[SliceBits-1:0];
-  assign rd_bank = rd_req.line[SliceBits];
   assign wr_slice = wr_req.line[SliceBits-1:0];
   assign wr_bank = wr_req.line[SliceBits];
   assign out_slice = line_req_o.line[SliceBits-1:0];
   assign out_bank = line_req_o.line[SliceBits];
-  assign rd_credit_ok = credit_q[rd_slice][rd_bank] != '0;
+  assign out_kind = line_req_o.write;
+  assign wr_credit_ok = credit_q[wr_slice][wr_bank][KindWrite] != '0;
 
   always_comb begin
     for (int unsigned s = 0; s < Cfg.NumSlices; s++) begin
       for (int unsigned b = 0; b < BanksPerSlice; b++) begin
-        credit_ok[s][b] = credit_q[s][b] != '0;
-      end
-    end
-  end
-  assign wr_credit_ok = credit_q[wr_slice][wr_bank] != '0;
-
-  logic [Cfg.NumSlices-1:0][BanksPerSlice-1:0] spend;
-
-  always_comb begin
-    for (int unsigned s = 0; s < Cfg.NumSlices; s++) begin
-      for (int unsigned b = 0; b < BanksPerSlice; b++) begin
-        spend[s][b] = line_req_valid_o && (out_slice == SliceBits'(s)) && (out_bank == b[0]);
+        credit_ok[s][b] = credit_q[s][b][KindRead] != '0;
+        for (int unsigned k = 0; k < NumReqKinds; k++) begin
+          spend[s][b][k] = line_req_valid_o && (out_slice == SliceBits'(s)) &&
+              (out_bank == b[0]) && (out_kind == k[0]);
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= {(Cfg.NumSlices * BanksPerSlice) {CreditWidth'(Cfg.ReqBufDepth)}};
+      credit_q <= {(Cfg.NumSlices * BanksPerSlice * NumReqKinds) {CreditWidth'(Cfg.ReqBufDepth)}};
     end else begin
       for (int unsigned s = 0; s < Cfg.NumSlices; s++) begin
         for (int unsigned b = 0; b < BanksPerSlice; b++) begin
-          credit_q[s][b] <= credit_q[s][b] + CreditWidth'(credit_i[s][b]) -
-              CreditWidth'(spend[s][b]);
+          for (int unsigned k = 0; k < NumReqKinds; k++) begin
+            credit_q[s][b][k] <= credit_q[s][b][k] + CreditWidth'(credit_i[s][b][k]) -
+                CreditWidth'(spend[s][b][k]);
+          end
         end
       end
     end
   end
 
-  // One line request per cycle
-  localparam int unsigned ReadSource = 0;
-  localparam int unsigned WriteSource = 1;
+  // One line request per cycle, the older of the two sides first. Equal stamps
+  // from one cycle's AR and AW handshakes take turns.
+  logic rd_offer;
+  logic wr_offer;
+  logic rd_older;
+  logic wr_older;
+  logic pick_write;
+  logic tie_write_q;
 
-  logic [1:0] source_req;
-  logic [1:0] source_grant;
-  logic source_idx;
-  logic source_valid;
+  assign rd_offer   = rd_req_valid;
+  assign wr_offer   = wr_req_valid && wr_credit_ok;
+  assign rd_older   = age_older(rd_req.age, wr_req.age);
+  assign wr_older   = age_older(wr_req.age, rd_req.age);
+  assign pick_write = wr_offer && (!rd_offer || wr_older || (!rd_older && tie_write_q));
 
-  assign source_req[ReadSource]  = rd_req_valid && rd_credit_ok;
-  assign source_req[WriteSource] = wr_req_valid && wr_credit_ok;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tie_write_q <= 1'b0;
+    end else if (rd_offer && wr_offer && !rd_older && !wr_older) begin
+      tie_write_q <= !pick_write;
+    end
+  end
 
-  hyd_rr_arb #(
-      .N(2),
-      .AgeLimit(16)
-  ) u_source_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(source_req),
-      .urgent_i('0),
-      .advance_i(source_valid),
-      .grant_o(source_grant),
-      .grant_idx_o(source_idx),
-      .grant_valid_o(source_valid)
-  );
-
-  assign rd_req_ready = source_grant[ReadSource];
-  assign wr_req_ready = source_grant[WriteSource];
-  assign line_req_valid_o = source_valid;
-  assign line_req_o = source_idx ? wr_req : rd_req;
+  assign rd_req_ready = rd_offer && !pick_write;
+  assign wr_req_ready = pick_write;
+  assign line_req_valid_o = rd_offer || wr_offer;
+  assign line_req_o = pick_write ? wr_req : rd_req;
 
   assign idle_o = ar_idle && rob_idle && wr_idle && bresp_idle;
 
@@ -303,15 +348,24 @@ module hyd_port #(
   // Credits stay within the buffer depth
   for (genvar s = 0; s < Cfg.NumSlices; s++) begin : gen_credit_check
     for (genvar b = 0; b < BanksPerSlice; b++) begin : gen_bank
-      assert property (credit_q[s][b] <= CreditWidth'(Cfg.ReqBufDepth))
-      else $error("hyd_port: credit counter overflow");
-      assert property (credit_q[s][b] == '0 |-> !(line_req_valid_o &&
-          out_slice == SliceBits'(s) && out_bank == 1'(b)))
-      else $error("hyd_port: line request sent without a credit");
-      assert property (credit_q[s][b] == CreditWidth'(Cfg.ReqBufDepth) |-> !credit_i[s][b])
-      else $error("hyd_port: credit returned to a full counter");
+      for (genvar k = 0; k < NumReqKinds; k++) begin : gen_kind
+        assert property (credit_q[s][b][k] <= CreditWidth'(Cfg.ReqBufDepth))
+        else $error("hyd_port: credit counter overflow");
+        assert property (credit_q[s][b][k] == '0 |-> !spend[s][b][k])
+        else $error("hyd_port: line request sent without a credit");
+        assert property (credit_q[s][b][k] == CreditWidth'(Cfg.ReqBufDepth) |-> !credit_i[s][b][k])
+        else $error("hyd_port: credit returned to a full counter");
+      end
     end
   end
+
+  // The older side goes first
+  assert property (rd_offer && wr_offer && rd_older |-> !pick_write)
+  else $error("hyd_port: a younger write passed an older read");
+  assert property (rd_offer && wr_offer && wr_older |-> pick_write)
+  else $error("hyd_port: a younger read passed an older write");
+  assert property (line_req_valid_o && !line_req_o.write |-> rd_req_valid)
+  else $error("hyd_port: read sent while none is offered");
 
   assert property (line_req_valid_o |-> line_req_o.port == PortIdWidth'(PortId))
   else $error("hyd_port: wrong port number on a line request");

@@ -3,17 +3,18 @@
 // An accepted AR waits in a two-entry queue, or goes straight to the splitter
 // when that is free. Each cycle the splitter cuts the next line piece off the
 // burst, takes a reorder-buffer entry for it and registers the hashed line
-// request with its window attributes in the slot of its slice and bank. The
-// oldest slot whose buffer has a credit is offered, so a request waiting for a
-// full buffer holds up only later pieces to that same buffer. A WRAP burst over
-// several lines wraps at a line boundary, so a start in mid-line gives that
-// line two pieces.
+// request with its window attributes in the slot of its slice and bank, unless
+// the piece parks behind an older same-ID read of its line. The oldest slot
+// whose bank has a read credit is offered, so a request waiting for a full
+// buffer holds up only later pieces to that same buffer. A released parked read
+// takes its slot ahead of the splitter.
 module hyd_port_ar #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter int unsigned PortId = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [hyd_pkg::AgeWidth-1:0] age_i,
     input hyd_pkg::hyd_req_ax_t ar_i,
     input logic ar_valid_i,
     output logic ar_ready_o,
@@ -30,6 +31,15 @@ module hyd_port_ar #(
     output logic [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_wrap_o,
     output logic [hyd_pkg::LineOffsetWidth:0] rob_alloc_beats_o,
     output logic rob_alloc_last_o,
+    output logic [hyd_pkg::LineAddrWidth-1:0] check_line_o,
+    output logic [hyd_pkg::ReqIdWidth-1:0] check_id_o,
+    output logic own_valid_o,
+    output logic [$clog2(Cfg.RobEntries)-1:0] own_idx_o,
+    input logic park_i,
+    output hyd_pkg::hyd_line_req_t emit_req_o,
+    input logic unpark_valid_i,
+    input hyd_pkg::hyd_line_req_t unpark_req_i,
+    output logic unpark_take_o,
     input logic [Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0] credit_ok_i,
     output logic req_valid_o,
     output hyd_pkg::hyd_line_req_t req_o,
@@ -48,6 +58,7 @@ module hyd_port_ar #(
   localparam int unsigned NumSlots = Cfg.NumSlices * BanksPerSlice;
   localparam int unsigned SlotBits = $clog2(NumSlots);
   localparam int unsigned ArQueueDepth = 2;
+  localparam int unsigned RobIdxBits = $clog2(Cfg.RobEntries);
 
   typedef struct packed {
     logic [ReqIdWidth-1:0] id;
@@ -56,6 +67,7 @@ module hyd_port_ar #(
     logic [2:0] size;
     logic [1:0] burst;
     logic [ReqUserWidth-1:0] user;
+    logic [AgeWidth-1:0] age;
   } ar_entry_t;
 
   // Splitter state (the AR register)
@@ -70,6 +82,9 @@ module hyd_port_ar #(
   logic [LineOffsetWidth-1:0] beat_wrap_q;
   logic [ReqIdWidth-1:0] id_q;
   logic [ReqUserWidth-1:0] user_q;
+  logic [AgeWidth-1:0] age_q;
+  logic first_piece_q;
+  logic [RobIdxBits-1:0] first_idx_q;
 
   // Stage-2 request slots, one per slice and bank
   logic [NumSlots-1:0] slot_valid_q;
@@ -105,6 +120,7 @@ module hyd_port_ar #(
     ar_in.size = ar_i.size;
     ar_in.burst = ar_i.burst;
     ar_in.user = ar_i.user;
+    ar_in.age = age_i;
   end
 
   assign ar_ready_o = accept_i && !ar_queue_full;
@@ -209,8 +225,17 @@ module hyd_port_ar #(
 
   assign slot_send = req_ready_i ? slot_pick : '0;
 
+  // Released reads go ahead of the splitter into a free slot
+  logic [SlotBits-1:0] unpark_slot;
+  logic unpark_take;
+
+  assign unpark_slot = unpark_req_i.line[SlotBits-1:0];
+  assign unpark_take = unpark_valid_i && (!slot_valid_q[unpark_slot] || slot_send[unpark_slot]);
+  assign unpark_take_o = unpark_take;
+
   // Flow control
-  assign stage2_free = !slot_valid_q[emit_slot] || slot_send[emit_slot];
+  assign stage2_free = (!slot_valid_q[emit_slot] || slot_send[emit_slot]) &&
+      !(unpark_take && (unpark_slot == emit_slot));
   assign emit = split_valid_q && rob_free_valid_i && stage2_free;
 
   // Splitter
@@ -227,6 +252,7 @@ module hyd_port_ar #(
       beat_wrap_q <= '0;
       id_q <= '0;
       user_q <= '0;
+      age_q <= '0;
     end else if (split_load) begin
       split_valid_q <= 1'b1;
       line_q <= ar_next.addr[AddrWidth-1:LineOffsetWidth];
@@ -242,6 +268,7 @@ module hyd_port_ar #(
       beat_wrap_q <= is_fixed ? '0 : LineOffsetWidth'(container - 1'b1);
       id_q <= ar_next.id;
       user_q <= ar_next.user;
+      age_q <= ar_next.age;
     end else if (emit) begin
       split_valid_q <= !last_piece;
       line_q <= next_line;
@@ -249,6 +276,27 @@ module hyd_port_ar #(
       left_q <= left_q - piece_beats;
     end
   end
+
+  // First piece of the burst, which a later piece of the same line never waits for
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_piece_q <= 1'b0;
+      first_idx_q   <= '0;
+    end else if (split_load) begin
+      first_piece_q <= 1'b1;
+    end else if (emit) begin
+      first_piece_q <= 1'b0;
+      if (first_piece_q) begin
+        first_idx_q <= rob_free_idx_i;
+      end
+    end
+  end
+
+  // Parking check
+  assign check_line_o = hashed_line;
+  assign check_id_o = id_q;
+  assign own_valid_o = !first_piece_q;
+  assign own_idx_o = first_idx_q;
 
   // Reorder-buffer entry
   assign rob_alloc_o = emit;
@@ -268,6 +316,7 @@ module hyd_port_ar #(
     emit_req.line = hashed_line;
     emit_req.port = PortIdWidth'(PortId);
     emit_req.tag = RobIdxWidth'(rob_free_idx_i);
+    emit_req.age = age_q;
     emit_req.crit_beat = offset_q[LineOffsetWidth-1];
     emit_req.part = win_part;
     emit_req.stash = win_stash;
@@ -276,27 +325,50 @@ module hyd_port_ar #(
     emit_req.event_en = win_event_en;
   end
 
+  assign emit_req_o = emit_req;
+
+  logic slot_write;
+  logic [NumSlots-1:0] slot_left;
+
+  assign slot_write = emit && !park_i;
+  assign slot_left  = slot_valid_q & ~slot_send;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
       slot_older_q <= '0;
     end else begin
-      slot_valid_q <= slot_valid_q & ~slot_send;
-      if (emit) begin
+      slot_valid_q <= slot_left;
+
+      // New requests are younger than every waiting one, and a released read
+      // is older than a piece written in the same cycle
+      if (unpark_take) begin
+        slot_valid_q[unpark_slot] <= 1'b1;
+        for (int unsigned k = 0; k < NumSlots; k++) begin
+          slot_older_q[k][unpark_slot] <= 1'b0;
+        end
+        for (int unsigned k = 0; k < NumSlots; k++) begin
+          slot_older_q[unpark_slot][k] <= slot_left[k] && (k != int'(unpark_slot));
+        end
+      end
+      if (slot_write) begin
         slot_valid_q[emit_slot] <= 1'b1;
-        // The new request is younger than every waiting one
         for (int unsigned k = 0; k < NumSlots; k++) begin
           slot_older_q[k][emit_slot] <= 1'b0;
         end
         for (int unsigned k = 0; k < NumSlots; k++) begin
-          slot_older_q[emit_slot][k] <= slot_valid_q[k] && !slot_send[k] && (k != int'(emit_slot));
+          slot_older_q[emit_slot][k] <= (slot_left[k] || (unpark_take && (k == int'(unpark_slot))))
+              && (k != int'(emit_slot));
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (emit) begin
+    if (unpark_take) begin
+      slot_req_q[unpark_slot] <= unpark_req_i;
+    end
+    if (slot_write) begin
       slot_req_q[emit_slot] <= emit_req;
     end
   end
@@ -336,8 +408,12 @@ module hyd_port_ar #(
   else $error("hyd_port_ar: two oldest slots");
   assert property (req_valid_o |-> $onehot(slot_pick))
   else $error("hyd_port_ar: request offered without a slot");
-  assert property (emit |-> !slot_valid_q[emit_slot] || slot_send[emit_slot])
+  assert property (slot_write |-> !slot_valid_q[emit_slot] || slot_send[emit_slot])
   else $error("hyd_port_ar: line request written over a waiting one");
+  assert property (unpark_take |-> !slot_valid_q[unpark_slot] || slot_send[unpark_slot])
+  else $error("hyd_port_ar: released read written over a waiting one");
+  assert property (unpark_take && slot_write |-> unpark_slot != emit_slot)
+  else $error("hyd_port_ar: two requests written into one slot");
   assert property (emit |-> piece_beats != '0)
   else $error("hyd_port_ar: empty line piece");
   assert property (rob_alloc_o |-> rob_free_valid_i)

@@ -4,29 +4,30 @@
 // and the second beat of its line are through. Line data lands in a 1R1W RAM,
 // while flops keep the piece, its arrival and error bits and a chain of entries
 // with the same ARID, so an entry starts on R once its first needed beat is in
-// and its predecessor has drained. Entries that are ready wait in a queue in the
-// order they became ready, and one engine streams the queue head to its end. A
-// beat for a started entry bypasses the RAM in the cycle it arrives.
+// and its predecessor has drained. At each line boundary the engine starts the
+// oldest ready entry, by an age matrix kept in allocation order, and streams it
+// to its end. A beat for a started entry bypasses the RAM in the cycle it arrives.
 module hyd_port_rob #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    output logic                                                 free_valid_o,
-    output logic                  [  $clog2(Cfg.RobEntries)-1:0] free_idx_o,
-    input  logic                                                 alloc_i,
-    input  logic                  [     hyd_pkg::ReqIdWidth-1:0] alloc_id_i,
-    input  logic                  [hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
-    input  logic                  [                         2:0] alloc_size_i,
-    input  logic                  [hyd_pkg::LineOffsetWidth-1:0] alloc_wrap_i,
-    input  logic                  [  hyd_pkg::LineOffsetWidth:0] alloc_beats_i,
-    input  logic                                                 alloc_last_i,
-    input  logic                                                 rd_beat_valid_i,
-    input  hyd_pkg::hyd_rd_beat_t                                rd_beat_i,
-    output logic                                                 r_valid_o,
-    output hyd_pkg::hyd_req_r_t                                  r_o,
-    input  logic                                                 r_ready_i,
-    output logic                                                 idle_o
+    input logic clk_i,
+    input logic rst_ni,
+    output logic free_valid_o,
+    output logic [$clog2(Cfg.RobEntries)-1:0] free_idx_o,
+    input logic alloc_i,
+    input logic [hyd_pkg::ReqIdWidth-1:0] alloc_id_i,
+    input logic [hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
+    input logic [2:0] alloc_size_i,
+    input logic [hyd_pkg::LineOffsetWidth-1:0] alloc_wrap_i,
+    input logic [hyd_pkg::LineOffsetWidth:0] alloc_beats_i,
+    input logic alloc_last_i,
+    input logic rd_beat_valid_i,
+    input hyd_pkg::hyd_rd_beat_t rd_beat_i,
+    output logic r_valid_o,
+    output hyd_pkg::hyd_req_r_t r_o,
+    input logic r_ready_i,
+    output logic [Cfg.RobEntries-1:0][hyd_pkg::ReqIdWidth-1:0] entry_id_o,
+    output logic idle_o
 );
 
   import hyd_pkg::*;
@@ -90,6 +91,10 @@ module hyd_port_rob #(
   assign free_valid_o = free_valid_q;
   assign free_idx_o   = free_idx_q;
 
+  logic [IdxWidth-1:0] alloc_idx;
+
+  assign alloc_idx = free_idx_q;
+
   // Same-ID tail lookup
   logic [Entries-1:0] tail_match;
   logic pred_found;
@@ -106,29 +111,37 @@ module hyd_port_rob #(
     pred_found = |tail_match;
   end
 
-  // Ready queue
+  // Ready entries
   //
-  // Entries start on R in the order they became ready, so a line that waited
-  // upstream is not passed again here. An entry becomes ready at most once, by
-  // its first needed beat arriving or by its same-ID predecessor draining, so
-  // the queue never holds more than Entries indices and takes two per cycle.
-  logic [Entries-1:0][IdxWidth-1:0] ready_q;
-  logic [IdxWidth-1:0] ready_head_q;
-  logic [IdxWidth-1:0] ready_tail_q;
-  logic [IdxWidth:0] ready_count_q;
-  logic ready_empty;
-  logic [IdxWidth-1:0] ready_head;
-  logic take_new;
-  logic write_wake;
-  logic write_arrive;
+  // Allocation follows AR handshake order, so the age matrix (a bit per pair:
+  // entry k was allocated before entry e) gives the oldest ready entry without
+  // comparing stamps. An entry that becomes ready in the cycle the engine frees
+  // can start at once when nothing else is ready, so a hand-over costs no cycle.
+  logic [Entries-1:0][Entries-1:0] older_q;
+  logic [Entries-1:0] ready;
+  logic [Entries-1:0] oldest_ready;
+  logic ready_any;
+  logic [IdxWidth-1:0] ready_idx;
   logic [IdxWidth-1:0] grant_idx;
   logic load_grant;
   logic push_wake;
   logic push_arrive;
   logic [IdxWidth-1:0] wake_entry;
 
-  assign ready_empty = (ready_count_q == '0);
-  assign ready_head  = ready_q[ready_head_q];
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      ready[e] = valid_q[e] && head_ok_q[e] && !started_q[e] &&
+          arrived_q[e][offset_q[e][OffsetWidth-1]];
+    end
+    ready_idx = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      oldest_ready[e] = ready[e] && !(|(ready & older_q[e]));
+      if (oldest_ready[e]) begin
+        ready_idx = IdxWidth'(e);
+      end
+    end
+    ready_any = |ready;
+  end
 
   // R engine state
   logic eng_active_q;
@@ -161,7 +174,7 @@ module hyd_port_rob #(
   logic direct_start;
 
   assign beat_entry = rd_beat_i.tag[IdxWidth-1:0];
-  assign direct_start = rd_beat_valid_i && !eng_active_q && ready_empty &&
+  assign direct_start = rd_beat_valid_i && !eng_active_q && !ready_any &&
       valid_q[beat_entry] && head_ok_q[beat_entry] && !started_q[beat_entry] &&
       (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
       queue_space && !ram_pending_q;
@@ -211,13 +224,8 @@ module hyd_port_rob #(
   assign issue = cur_active && queue_space && (from_ram || from_bypass);
   assign finish = issue && (cur_left == CountWidth'(1));
   assign cur_err = from_ram ? err_q[cur_entry][cur_half] : rd_beat_i.err;
-  // The engine takes the queue head, or with an empty queue an entry that
-  // becomes ready in this cycle, so a hand-over costs no cycle
-  assign grant_idx = !ready_empty ? ready_head : (push_wake ? wake_entry : beat_entry);
-  assign load_grant = (!ready_empty || push_wake || push_arrive) && (!eng_active_q || finish);
-  assign take_new = load_grant && ready_empty;
-  assign write_wake = push_wake && !take_new;
-  assign write_arrive = push_arrive && !(take_new && !push_wake);
+  assign grant_idx = ready_any ? ready_idx : (push_wake ? wake_entry : beat_entry);
+  assign load_grant = (ready_any || push_wake || push_arrive) && (!eng_active_q || finish);
 
   // Next beat address inside the line; the wrap mask keeps FIXED and short WRAP in place
   function automatic logic [OffsetWidth-1:0] step_offset(
@@ -376,7 +384,7 @@ module hyd_port_rob #(
   assign r_valid_o = !queue_empty;
   assign r_o = queue_out;
 
-  // Ready queue pushes: a woken successor first, because its beat came earlier
+  // Entries that become ready in this cycle
   assign wake_entry = next_q[cur_entry];
   assign push_wake = finish && has_next_q[cur_entry] &&
       (arrived_q[wake_entry][offset_q[wake_entry][OffsetWidth-1]] ||
@@ -386,25 +394,15 @@ module hyd_port_rob #(
       !started_q[beat_entry] && (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
       !direct_start;
 
+  // Age matrix: a new entry is younger than every valid one
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= '0;
-      ready_head_q <= '0;
-      ready_tail_q <= '0;
-      ready_count_q <= '0;
-    end else begin
-      if (write_wake) begin
-        ready_q[ready_tail_q] <= wake_entry;
+      older_q <= '0;
+    end else if (alloc_i) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        older_q[e][alloc_idx] <= 1'b0;
       end
-      if (write_arrive) begin
-        ready_q[ready_tail_q+IdxWidth'(write_wake)] <= beat_entry;
-      end
-      ready_tail_q <= ready_tail_q + IdxWidth'(write_wake) + IdxWidth'(write_arrive);
-      if (load_grant && !ready_empty) begin
-        ready_head_q <= ready_head_q + 1'b1;
-      end
-      ready_count_q <= ready_count_q + (IdxWidth + 1)'(write_wake) + (IdxWidth + 1)'(write_arrive) -
-          (IdxWidth + 1)'(load_grant && !ready_empty);
+      older_q[alloc_idx] <= valid_q;
     end
   end
 
@@ -424,10 +422,8 @@ module hyd_port_rob #(
   end
 
   // Entry updates
-  logic [IdxWidth-1:0] alloc_idx;
   logic pred_drains;
 
-  assign alloc_idx   = free_idx_q;
   assign pred_drains = finish && (cur_entry == pred_idx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,6 +499,7 @@ module hyd_port_rob #(
     end
   end
 
+  assign entry_id_o = id_q;
   assign idle_o = !(|valid_q) && queue_empty && !ram_pending_q;
 
 `ifndef SYNTHESIS
@@ -530,18 +527,41 @@ module hyd_port_rob #(
   assert property ($onehot0(tail_match))
   else $error("hyd_port_rob: two tails for one ARID");
 
-  // Ready queue holds each waiting entry once
-  assert property (ready_count_q <= (IdxWidth + 1)'(Entries))
-  else $error("hyd_port_rob: ready queue overflow");
-  assert property (push_wake && push_arrive |-> wake_entry != beat_entry)
-  else $error("hyd_port_rob: entry made ready twice in one cycle");
+  // The engine starts the oldest ready entry
+  assert property ($onehot0(oldest_ready))
+  else $error("hyd_port_rob: two oldest ready entries");
+  assert property (ready_any |-> $onehot(oldest_ready))
+  else $error("hyd_port_rob: ready entries without an oldest one");
   assert property (push_wake |-> valid_q[wake_entry] && !started_q[wake_entry])
   else $error("hyd_port_rob: woken entry is not waiting");
-  assert property (load_grant && !ready_empty |-> valid_q[grant_idx] && head_ok_q[grant_idx] &&
-      !started_q[grant_idx] && arrived_q[grant_idx][offset_q[grant_idx][OffsetWidth-1]])
-  else $error("hyd_port_rob: started an entry that was not ready");
-  assert property (!ready_empty |-> valid_q[ready_head] && !started_q[ready_head])
-  else $error("hyd_port_rob: queue head is not a waiting entry");
+  assert property (load_grant && ready_any |-> ready[grant_idx] && !(|(ready & older_q[grant_idx])))
+  else $error("hyd_port_rob: started an entry that is not the oldest ready one");
+
+  // Allocation numbers kept beside the matrix check its order
+  longint unsigned alloc_count_q;
+  longint unsigned alloc_number_q[Entries];
+  logic grant_is_oldest;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_count_q <= 0;
+    end else if (alloc_i) begin
+      alloc_count_q <= alloc_count_q + 1;
+      alloc_number_q[alloc_idx] <= alloc_count_q;
+    end
+  end
+
+  always_comb begin
+    grant_is_oldest = 1'b1;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (ready[e] && alloc_number_q[e] < alloc_number_q[grant_idx]) begin
+        grant_is_oldest = 1'b0;
+      end
+    end
+  end
+
+  assert property (load_grant && ready_any |-> grant_is_oldest)
+  else $error("hyd_port_rob: a younger ready entry started first");
   assert property (look_ahead |-> !ram_pending_q)
   else $error("hyd_port_rob: look-ahead read of a beat not in the RAM");
   assert property (look_ahead |=> queue_push)

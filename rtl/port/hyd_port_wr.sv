@@ -11,6 +11,7 @@ module hyd_port_wr #(
 ) (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
+    input  logic                     [   hyd_pkg::AgeWidth-1:0] age_i,
     input  hyd_pkg::hyd_req_ax_t                                aw_i,
     input  logic                                                aw_valid_i,
     output logic                                                aw_ready_o,
@@ -51,6 +52,7 @@ module hyd_port_wr #(
     logic [ReqIdWidth-1:0] id;
     logic [ReqUserWidth-1:0] user;
     logic [PageWidth-1:0] wrap;
+    logic [AgeWidth-1:0] age;
   } aw_entry_t;
 
   // AW queue
@@ -82,6 +84,7 @@ module hyd_port_wr #(
   logic [PageWidth-1:0] coll_wrap_q;
   logic [TagWidth-1:0] coll_tag_q;
   logic [ReqUserWidth-1:0] coll_user_q;
+  logic [AgeWidth-1:0] coll_age_q;
   logic [LineDataWidth-1:0] acc_data_q;
   logic [LineMaskWidth-1:0] acc_mask_q;
   logic acc_open_q;
@@ -101,6 +104,7 @@ module hyd_port_wr #(
     aw_in.id   = aw_i.id;
     aw_in.user = aw_i.user;
     aw_in.wrap = aw_wrap;
+    aw_in.age  = age_i;
   end
 
   hyd_fifo #(
@@ -185,6 +189,7 @@ module hyd_port_wr #(
       coll_wrap_q  <= '0;
       coll_tag_q   <= '0;
       coll_user_q  <= '0;
+      coll_age_q   <= '0;
       acc_mask_q   <= '0;
       acc_open_q   <= 1'b0;
     end else begin
@@ -202,6 +207,7 @@ module hyd_port_wr #(
         coll_wrap_q  <= aw_head.wrap;
         coll_tag_q   <= track_free_idx_i;
         coll_user_q  <= aw_head.user;
+        coll_age_q   <= aw_head.age;
       end else if (coll_finish) begin
         coll_valid_q <= 1'b0;
       end
@@ -270,6 +276,7 @@ module hyd_port_wr #(
     issue_req.line = line_hash(coll_addr_q[AddrWidth-1:LineOffsetWidth], bankmap_i);
     issue_req.port = PortIdWidth'(PortId);
     issue_req.tag = RobIdxWidth'(coll_tag_q);
+    issue_req.age = coll_age_q;
     issue_req.crit_beat = 1'b0;
     issue_req.part = win_part;
     issue_req.stash = win_stash;

@@ -11,7 +11,7 @@ interface port_if #(
   logic accept;
   logic line_req_valid;
   hyd_pkg::hyd_line_req_t line_req;
-  logic [NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0] credit;
+  logic [NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] credit;
   logic rd_beat_valid;
   hyd_pkg::hyd_rd_beat_t rd_beat;
   logic [NumSlices-1:0] ack_valid;

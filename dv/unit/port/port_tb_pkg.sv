@@ -134,12 +134,14 @@ package port_tb_pkg;
     longint wlast_cycle;
     longint first_data_cycle;
     longint first_r_cycle;
+    longint req_cycle;
 
     function new(bit write);
       this.write = write;
       seq = next_seq++;
       first_data_cycle = -1;
       first_r_cycle = -1;
+      req_cycle = -1;
     endfunction
 
     function int beats();
@@ -325,11 +327,20 @@ package port_tb_pkg;
     port_vif_t vif;
     flat_mem mem;
     hyd_reg_cfg_t cfg;
-    slice_req_t buffer[NumSlices][BanksPerSlice][$];
+    slice_req_t buffer[NumSlices][BanksPerSlice][NumReqKinds][$];
     slice_req_t reads[$];
     slice_req_t acks[NumSlices][$];
     int extra_delay[line_t];
-    bit frozen[NumSlices][BanksPerSlice];
+    bit frozen[NumSlices][BanksPerSlice][NumReqKinds];
+
+    // Reads at the slices by tag, to check same-ID order on one line
+    typedef struct {
+      line_t real_line;
+      port_burst owner;
+      bit first_sent;
+    } open_read_t;
+    open_read_t open_reads[int];
+    int parked_seen;
     bit poison_on;
     int poison_pick;
 
@@ -395,14 +406,15 @@ package port_tb_pkg;
     endfunction
 
     function void reset();
-      foreach (buffer[s, b]) buffer[s][b].delete();
+      foreach (buffer[s, b, k]) buffer[s][b][k].delete();
+      open_reads.delete();
       reads.delete();
       foreach (acks[s]) acks[s].delete();
       second_pending = 0;
     endfunction
 
     function bit empty();
-      foreach (buffer[s, b]) if (buffer[s][b].size() != 0) return 0;
+      foreach (buffer[s, b, k]) if (buffer[s][b][k].size() != 0) return 0;
       foreach (acks[s]) if (acks[s].size() != 0) return 0;
       return reads.size() == 0 && !second_pending;
     endfunction
@@ -416,24 +428,46 @@ package port_tb_pkg;
       slice_req_t entry;
       int slice;
       int bank;
+      int kind;
       slice = int'(req.line[SliceBits-1:0]);
       bank  = int'(req.line[SliceBits]);
-      if (buffer[slice][bank].size() >= Cfg.ReqBufDepth) begin
-        $error("slice %0d bank %0d: request without a credit", slice, bank);
+      kind = req.write ? KindWrite : KindRead;
+      if (buffer[slice][bank][kind].size() >= Cfg.ReqBufDepth) begin
+        $error("slice %0d bank %0d: %s request without a credit", slice, bank,
+               req.write ? "write" : "read");
         errors++;
       end
       entry.req = req;
       entry.real_line = fold_line(req.line, cfg.bankmap);
       entry.owner = owner;
       entry.due = now + longint'(pick(accept_min, accept_max));
-      buffer[slice][bank].push_back(entry);
+      buffer[slice][bank][kind].push_back(entry);
+
+      // A read of one ARID and line reaches the slice only after the first beat
+      // of every older read of that ARID and line, pieces of its own burst aside
+      if (!req.write && owner != null) begin
+        foreach (open_reads[tag]) begin
+          if (open_reads[tag].owner != null && open_reads[tag].owner != owner &&
+              open_reads[tag].owner.id == owner.id &&
+              open_reads[tag].real_line == entry.real_line && !open_reads[tag].first_sent) begin
+            $error("read %s of line %0h sent before the first beat of %s", owner.describe(),
+                   entry.real_line, open_reads[tag].owner.describe());
+            errors++;
+          end
+        end
+        if (open_reads.exists(int'(req.tag))) begin
+          $error("read tag %0d sent while still open", req.tag);
+          errors++;
+        end
+        open_reads[int'(req.tag)] = '{real_line: entry.real_line, owner: owner, first_sent: 0};
+      end
       if (req.write) write_requests++;
       else read_requests++;
     endfunction
 
     // Inputs of the port for the coming cycle
     function void drive(longint now);
-      logic [NumSlices-1:0][BanksPerSlice-1:0] credit;
+      logic [NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit;
       logic rd_valid;
       hyd_rd_beat_t beat;
       logic [NumSlices-1:0] ack_valid;
@@ -444,18 +478,27 @@ package port_tb_pkg;
       ack_valid = '0;
       ack = '0;
 
-      // The tag pipeline takes one due entry per buffer, in any order
+      // The tag pipeline takes one due entry per bank, of either kind, in any order
       foreach (buffer[s, b]) begin
         int due[$];
-        for (int i = 0; i < buffer[s][b].size(); i++)
-        if (buffer[s][b][i].due <= now && !frozen[s][b]) due.push_back(i);
+        int due_kind[$];
+        for (int k = 0; k < NumReqKinds; k++)
+        for (int i = 0; i < buffer[s][b][k].size(); i++)
+        if (buffer[s][b][k][i].due <= now && !frozen[s][b][k]) begin
+          due.push_back(i);
+          due_kind.push_back(k);
+        end
         if (due.size() != 0) begin
           int pick_idx;
+          int pick_kind;
+          int choice;
           slice_req_t entry;
-          pick_idx = due[$urandom_range(due.size()-1)];
-          entry = buffer[s][b][pick_idx];
-          buffer[s][b].delete(pick_idx);
-          credit[s][b] = 1;
+          choice = $urandom_range(due.size() - 1);
+          pick_idx = due[choice];
+          pick_kind = due_kind[choice];
+          entry = buffer[s][b][pick_kind][pick_idx];
+          buffer[s][b][pick_kind].delete(pick_idx);
+          credit[s][b][pick_kind] = 1;
           entry.err = poisoned(entry.real_line);
           if (entry.req.write) begin
             for (int offset = 0; offset < LineBytes; offset++)
@@ -484,6 +527,7 @@ package port_tb_pkg;
         beat.err = current.err;
         beat.data = current.data[beat.beat*DataWidth+:DataWidth];
         second_pending = 0;
+        open_reads.delete(int'(current.req.tag));
       end else if ($urandom_range(99) >= gap_percent) begin
         int due[$];
         foreach (reads[i]) if (reads[i].due <= now) due.push_back(i);
@@ -499,6 +543,7 @@ package port_tb_pkg;
           beat.err = current.err;
           beat.data = current.data[beat.beat*DataWidth+:DataWidth];
           second_pending = 1;
+          if (open_reads.exists(int'(current.req.tag))) open_reads[int'(current.req.tag)].first_sent = 1;
           if (current.owner != null && current.owner.first_data_cycle < 0)
             current.owner.first_data_cycle = now + 1;
         end
@@ -771,6 +816,7 @@ package port_tb_pkg;
           if (read_pieces_open > Cfg.RobEntries + 4)
             fail($sformatf("%0d read pieces open, more than the reorder buffer", read_pieces_open));
         end
+        if (owner != null && owner.req_cycle < 0) owner.req_cycle = cycle;
         if (owner == null)
           fail($sformatf(
                "stray request (write %0d): line %0h crit %0d part %0d stash %0d win %0d ev %0d/%0d",
@@ -1219,7 +1265,8 @@ package port_tb_pkg;
       port_burst writes[$];
       int waited;
       bit all_done;
-      slices.frozen[0][0] = 1;
+      slices.frozen[0][0][KindRead] = 1;
+      slices.frozen[0][0][KindWrite] = 1;
       for (int n = 0; n < Cfg.ReqBufDepth + 2; n++) void'(make_targeted(0, 0, 0, 1));
       run_cycles(30);
       for (int n = 0; n < 8; n++) begin
@@ -1236,7 +1283,114 @@ package port_tb_pkg;
         foreach (writes[i]) if (!writes[i].complete) all_done = 0;
       end
       if (!all_done) fail("writes to free buffers waited behind reads to a full one");
-      slices.frozen[0][0] = 0;
+      slices.frozen[0][0][KindRead] = 0;
+      slices.frozen[0][0][KindWrite] = 0;
+    endtask
+
+    // One kind waiting for credits in a bank never holds up the other kind there
+    task check_kind_independence(int frozen_kind);
+      port_burst others[$];
+      int waited;
+      bit all_done;
+      slices.frozen[0][0][frozen_kind] = 1;
+      for (int n = 0; n < Cfg.ReqBufDepth + 2; n++) void'(make_targeted(frozen_kind == KindWrite, 0, 0, 1));
+      run_cycles(30);
+      for (int n = 0; n < 6; n++) begin
+        port_burst burst;
+        burst = make_targeted(frozen_kind == KindRead, 0, 0, 1);
+        if (burst != null) others.push_back(burst);
+      end
+      waited   = 0;
+      all_done = 0;
+      while (!all_done && waited < 300) begin
+        step();
+        waited++;
+        all_done = 1;
+        foreach (others[i]) if (!others[i].complete) all_done = 0;
+      end
+      if (!all_done)
+        fail($sformatf("%s to bank 0 of slice 0 waited behind %s without credits",
+                       frozen_kind == KindRead ? "writes" : "reads",
+                       frozen_kind == KindRead ? "reads" : "writes"));
+      slices.frozen[0][0][frozen_kind] = 0;
+    endtask
+
+    function port_burst make_line_read(addr_t offset, bit [ReqIdWidth-1:0] id);
+      port_burst burst;
+      burst = new(0);
+      burst.burst = BurstIncr;
+      burst.size = 3'd5;
+      burst.len = 8'd1;
+      burst.addr = RegionBase + offset;
+      burst.id = id;
+      burst.user = '0;
+      burst.plan();
+      return burst;
+    endfunction
+
+    // A read behind an older same-ID read of its line waits for that read's
+    // first beat, and the read behind it does not wait
+    task check_parking();
+      port_burst first, parked, behind;
+      line_t line;
+      first = make_line_read(addr_t'(32'h3_8000), 8'h33);
+      parked = make_line_read(addr_t'(32'h3_8000), 8'h33);
+      behind = make_line_read(addr_t'(32'h3_9040), 8'h33);
+      if (conflicts(first) || conflicts(behind)) return;
+      line = first.lines[0];
+      slices.extra_delay[line] = 80;
+      add_burst(first);
+      while (first.req_cycle < 0) step();
+      slices.extra_delay.delete();
+      add_burst(parked);
+      add_burst(behind);
+      while (!first.complete || !parked.complete || !behind.complete) step();
+      if (parked.req_cycle <= first.first_data_cycle)
+        fail($sformatf("same-ID read of line %0h sent in cycle %0d, before the first beat in %0d",
+                       line, parked.req_cycle, first.first_data_cycle));
+      if (behind.req_cycle < 0 || behind.req_cycle >= first.first_data_cycle)
+        fail($sformatf("read behind a parked one sent in cycle %0d, first beat in %0d",
+                       behind.req_cycle, first.first_data_cycle));
+      run_cycles(4);
+    endtask
+
+    // With R stalled, lines of different IDs arrive youngest first, and R then
+    // starts them oldest first. The first three are already in the R queue and
+    // the engine when R opens.
+    task check_oldest_first_r();
+      localparam int Lines = 10;
+      localparam int Started = 3;
+      port_burst reads[$];
+      port_burst by_r[$];
+      r_ready_percent = 0;
+      for (int n = 0; n < Lines; n++) begin
+        port_burst burst;
+        burst = make_line_read(addr_t'(32'h3_c000) + addr_t'(n * 32'h140), 8'(8'h40 + n));
+        if (conflicts(burst)) continue;
+        slices.extra_delay[burst.lines[0]] = 4 * (Lines - n);
+        add_burst(burst);
+        reads.push_back(burst);
+        run_cycles(1);
+      end
+      begin
+        bit all_in;
+        all_in = 0;
+        while (!all_in) begin
+          step();
+          all_in = 1;
+          foreach (reads[i]) if (reads[i].first_data_cycle < 0) all_in = 0;
+        end
+      end
+      slices.extra_delay.delete();
+      run_cycles(4);
+      r_ready_percent = 100;
+      foreach (reads[i]) while (!reads[i].complete) step();
+      by_r = reads;
+      by_r.sort(burst) with (burst.first_r_cycle);
+      for (int i = Started + 1; i < by_r.size(); i++)
+      if (by_r[i].addr_cycle < by_r[i-1].addr_cycle)
+        fail($sformatf("R started %s before the older %s", by_r[i-1].describe(), by_r[i].describe()));
+      run_cycles(4);
     endtask
 
     // WRAP at every size, length and start offset, writes first and then reads
@@ -1301,6 +1455,14 @@ package port_tb_pkg;
       check_hit_passes_miss();
       drain(500);
       check_source_independence();
+      drain(500);
+      check_kind_independence(KindRead);
+      drain(500);
+      check_kind_independence(KindWrite);
+      drain(500);
+      check_parking();
+      drain(500);
+      check_oldest_first_r();
       drain(500);
 
       // Fast slices, no backpressure
