@@ -6,10 +6,10 @@ module hyd_xbar_prop #(
     input logic rst_ni,
     input logic [Cfg.NumReqPorts-1:0] port_req_valid_i,
     input hyd_pkg::hyd_line_req_t [Cfg.NumReqPorts-1:0] port_req_i,
-    input logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0][hyd_pkg::BanksPerSlice-1:0] slice_credit_i,
-    output logic [Cfg.NumReqPorts-1:0][Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0] port_credit_o,
-    output logic [Cfg.NumReqPorts-1:0][Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0] can_send_o,
-    output logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0][hyd_pkg::BanksPerSlice-1:0] can_return_o
+    input logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] slice_credit_i,
+    output logic [Cfg.NumReqPorts-1:0][Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] port_credit_o,
+    output logic [Cfg.NumReqPorts-1:0][Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] can_send_o,
+    output logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] can_return_o
 );
   import hyd_pkg::*;
 
@@ -49,8 +49,8 @@ module hyd_xbar_prop #(
   endfunction
 
   // Decoded sends and arrivals
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] send;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] arrive;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] send;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] arrive;
   logic [NumPorts-1:0][NumSlices-1:0] valid_by_port;
 
   always_comb begin
@@ -58,18 +58,21 @@ module hyd_xbar_prop #(
       for (int unsigned slice = 0; slice < NumSlices; slice++) begin
         valid_by_port[port][slice] = slice_req_valid[slice][port];
         for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-          send[port][slice][bank] = port_req_valid_i[port] && target_slice(port_req_i[port].line) ==
-              slice && target_bank(port_req_i[port].line) == bank;
-          arrive[port][slice][bank] = slice_req_valid[slice][port] &&
-              target_bank(slice_req[slice][port].line) == bank;
+          for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+            send[port][slice][bank][kind] = port_req_valid_i[port] &&
+                target_slice(port_req_i[port].line) == slice &&
+                target_bank(port_req_i[port].line) == bank && port_req_i[port].write == kind[0];
+            arrive[port][slice][bank][kind] = slice_req_valid[slice][port] && target_bank(
+                slice_req[slice][port].line) == bank && slice_req[slice][port].write == kind[0];
+          end
         end
       end
     end
   end
 
   // Port credit counters and slice buffer occupancy
-  count_t [ NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] credits_q;
-  count_t [NumSlices-1:0][ NumPorts-1:0][BanksPerSlice-1:0] held_q;
+  count_t [ NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credits_q;
+  count_t [NumSlices-1:0][ NumPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,7 +81,9 @@ module hyd_xbar_prop #(
       for (int unsigned port = 0; port < NumPorts; port++) begin
         for (int unsigned slice = 0; slice < NumSlices; slice++) begin
           for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-            credits_q[port][slice][bank] <= count_t'(Depth);
+            for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+              credits_q[port][slice][bank][kind] <= count_t'(Depth);
+            end
           end
         end
       end
@@ -86,10 +91,14 @@ module hyd_xbar_prop #(
       for (int unsigned port = 0; port < NumPorts; port++) begin
         for (int unsigned slice = 0; slice < NumSlices; slice++) begin
           for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-            credits_q[port][slice][bank] <= credits_q[port][slice][bank]
-                - count_t'(send[port][slice][bank]) + count_t'(port_credit_o[port][slice][bank]);
-            held_q[slice][port][bank] <= held_q[slice][port][bank]
-                + count_t'(arrive[port][slice][bank]) - count_t'(slice_credit_i[slice][port][bank]);
+            for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+              credits_q[port][slice][bank][kind] <= credits_q[port][slice][bank][kind]
+                  - count_t'(send[port][slice][bank][kind])
+                  + count_t'(port_credit_o[port][slice][bank][kind]);
+              held_q[slice][port][bank][kind] <= held_q[slice][port][bank][kind]
+                  + count_t'(arrive[port][slice][bank][kind])
+                  - count_t'(slice_credit_i[slice][port][bank][kind]);
+            end
           end
         end
       end
@@ -100,8 +109,10 @@ module hyd_xbar_prop #(
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned slice = 0; slice < NumSlices; slice++) begin
         for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-          can_send_o[port][slice][bank]   = credits_q[port][slice][bank] != '0;
-          can_return_o[slice][port][bank] = held_q[slice][port][bank] != '0;
+          for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+            can_send_o[port][slice][bank][kind]   = credits_q[port][slice][bank][kind] != '0;
+            can_return_o[slice][port][bank][kind] = held_q[slice][port][bank][kind] != '0;
+          end
         end
       end
     end
@@ -134,9 +145,9 @@ module hyd_xbar_prop #(
 
   // Checked conditions
   logic [NumSlices-1:0][NumPorts-1:0] delivered_ok;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] credits_ok;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] held_ok;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] conserved;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credits_ok;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] held_ok;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] conserved;
 
   always_comb begin
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
@@ -148,11 +159,14 @@ module hyd_xbar_prop #(
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned slice = 0; slice < NumSlices; slice++) begin
         for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-          credits_ok[port][slice][bank] = credits_q[port][slice][bank] <= count_t'(Depth);
-          held_ok[port][slice][bank] = held_q[slice][port][bank] <= count_t'(Depth);
-          conserved[port][slice][bank] = credits_q[port][slice][bank]
-              + count_t'(arrive[port][slice][bank]) + held_q[slice][port][bank]
-              + count_t'(port_credit_o[port][slice][bank]) == count_t'(Depth);
+          for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+            credits_ok[port][slice][bank][kind] = credits_q[port][slice][bank][kind] <=
+                count_t'(Depth);
+            held_ok[port][slice][bank][kind] = held_q[slice][port][bank][kind] <= count_t'(Depth);
+            conserved[port][slice][bank][kind] = credits_q[port][slice][bank][kind]
+                + count_t'(arrive[port][slice][bank][kind]) + held_q[slice][port][bank][kind]
+                + count_t'(port_credit_o[port][slice][bank][kind]) == count_t'(Depth);
+          end
         end
       end
     end
@@ -172,11 +186,14 @@ module hyd_xbar_prop #(
       for (int unsigned port = 0; port < NumPorts; port++) begin
         for (int unsigned slice = 0; slice < NumSlices; slice++) begin
           for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-            assume (!send[port][slice][bank] || can_send_o[port][slice][bank]);
-            assume (!slice_credit_i[slice][port][bank] || can_return_o[slice][port][bank]);
-            assert (credits_ok[port][slice][bank]);
-            assert (held_ok[port][slice][bank]);
-            assert (conserved[port][slice][bank]);
+            for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+              assume (!send[port][slice][bank][kind] || can_send_o[port][slice][bank][kind]);
+              assume (!slice_credit_i[slice][port][bank][kind] ||
+                      can_return_o[slice][port][bank][kind]);
+              assert (credits_ok[port][slice][bank][kind]);
+              assert (held_ok[port][slice][bank][kind]);
+              assert (conserved[port][slice][bank][kind]);
+            end
           end
           assert (delivered_ok[slice][port]);
         end
@@ -202,16 +219,19 @@ module hyd_xbar_prop #(
       else $error("slice %0d saw a request port %0d did not send it", slice, port);
 
       for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank
-        assume property (send[port][slice][bank] |-> can_send_o[port][slice][bank])
-        else $error("port %0d sent to slice %0d bank %0d without a credit", port, slice, bank);
-        assume property (slice_credit_i[slice][port][bank] |-> can_return_o[slice][port][bank])
-        else $error("slice %0d returned a credit it does not hold", slice);
-        assert property (credits_ok[port][slice][bank])
-        else $error("port %0d credits for slice %0d bank %0d out of range", port, slice, bank);
-        assert property (held_ok[port][slice][bank])
-        else $error("slice %0d bank %0d buffer of port %0d overflowed", slice, bank, port);
-        assert property (conserved[port][slice][bank])
-        else $error("port %0d credits for slice %0d bank %0d not conserved", port, slice, bank);
+        for (genvar kind = 0; kind < NumReqKinds; kind++) begin : gen_kind
+          assume property (send[port][slice][bank][kind] |-> can_send_o[port][slice][bank][kind])
+          else $error("port %0d sent to slice %0d bank %0d without a credit", port, slice, bank);
+          assume property (slice_credit_i[slice][port][bank][kind] |->
+                           can_return_o[slice][port][bank][kind])
+          else $error("slice %0d returned a credit it does not hold", slice);
+          assert property (credits_ok[port][slice][bank][kind])
+          else $error("port %0d credits for slice %0d bank %0d out of range", port, slice, bank);
+          assert property (held_ok[port][slice][bank][kind])
+          else $error("slice %0d bank %0d buffer of port %0d overflowed", slice, bank, port);
+          assert property (conserved[port][slice][bank][kind])
+          else $error("port %0d credits for slice %0d bank %0d not conserved", port, slice, bank);
+        end
       end
     end
     assert property (port_req_valid_i[port] |=> $onehot(valid_by_port[port]))

@@ -12,10 +12,10 @@ module hyd_xbar_tb;
   logic rst_n;
   logic [NumPorts-1:0] port_req_valid;
   hyd_line_req_t [NumPorts-1:0] port_req;
-  logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0] slice_credit;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] port_credit;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] can_send;
-  logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0] can_return;
+  logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] slice_credit;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] port_credit;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] can_send;
+  logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] can_return;
 
   hyd_xbar_prop #(
       .Cfg(Cfg)
@@ -80,16 +80,19 @@ module hyd_xbar_tb;
         for (int unsigned port = 0; port < NumPorts; port++) begin
           request = random_request();
           port_req[port] = request;
-          port_req_valid[port] = ($urandom % 100) < send_percent && can_send[port][
-              line_slice(Cfg, request.line)][line_set(Cfg, request.line)%BanksPerSlice];
+          port_req_valid[port] = ($urandom % 100) < send_percent &&
+              can_send[port][line_slice(Cfg, request.line)][
+              line_set(Cfg, request.line)%BanksPerSlice][request.write];
           sent += port_req_valid[port];
         end
         for (int unsigned slice = 0; slice < NumSlices; slice++) begin
           for (int unsigned port = 0; port < NumPorts; port++) begin
             for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-              slice_credit[slice][port][bank] = can_return[slice][port][bank] &&
-                  ($urandom % 100) < return_percent;
-              returned += slice_credit[slice][port][bank];
+              for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+                slice_credit[slice][port][bank][kind] = can_return[slice][port][bank][kind] &&
+                    ($urandom % 100) < return_percent;
+                returned += slice_credit[slice][port][bank][kind];
+              end
             end
           end
         end

@@ -2,8 +2,9 @@
 //
 // Each port has a read queue per bank, fed at S4, and one fed from the MSHR line
 // buffers. A line leaves as two beats in consecutive cycles, the requested beat
-// first; the next line is picked by round robin over the three queues. Write
-// acknowledges have a queue per bank and leave one per cycle, never stalled.
+// first, and the next line is the oldest of the three queue heads by the age
+// stamped at the port. Write acknowledges have a queue per bank and leave one
+// per cycle, never stalled.
 module hyd_slice_rsp
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -48,7 +49,7 @@ module hyd_slice_rsp
     logic busy_q;
     logic hold_q;
     logic [SourceBits-1:0] source_q;
-    logic [SourceBits-1:0] last_q;
+    logic [NumSources-1:0] oldest;
     logic [SourceBits-1:0] pick;
     logic [SourceBits-1:0] source;
     logic any_ready;
@@ -97,15 +98,21 @@ module hyd_slice_rsp
         .count_o()
     );
 
-    // Round robin from the queue after the last one served
+    // Oldest head first; equal stamps come from one burst and go by queue index
     always_comb begin
-      pick = last_q;
-      for (int step = NumSources; step >= 1; step--) begin
-        automatic int unsigned candidate = int'(last_q) + step;
-        if (candidate >= NumSources) begin
-          candidate = candidate - NumSources;
+      for (int unsigned candidate = 0; candidate < NumSources; candidate++) begin
+        oldest[candidate] = !empty[candidate];
+        for (int unsigned other = 0; other < NumSources; other++) begin
+          if (other != candidate && !empty[other] && (age_older(
+                  head[other].age, head[candidate].age
+              ) || ((head[other].age == head[candidate].age) && (other < candidate)))) begin
+            oldest[candidate] = 1'b0;
+          end
         end
-        if (!empty[candidate]) begin
+      end
+      pick = '0;
+      for (int candidate = NumSources - 1; candidate >= 0; candidate--) begin
+        if (oldest[candidate]) begin
           pick = SourceBits'(candidate);
         end
       end
@@ -117,6 +124,7 @@ module hyd_slice_rsp
     always_comb begin
       rd_valid_o[port] = busy_q || any_ready;
       rd_beat_o[port].tag = head[source].tag;
+      rd_beat_o[port].age = head[source].age;
       rd_beat_o[port].err = head[source].err;
       rd_beat_o[port].beat = busy_q ? !head[source].crit_beat : head[source].crit_beat;
       rd_beat_o[port].last = busy_q;
@@ -133,7 +141,6 @@ module hyd_slice_rsp
         busy_q   <= 1'b0;
         hold_q   <= 1'b0;
         source_q <= '0;
-        last_q   <= '0;
       end else if (busy_q) begin
         if (rd_ready_i[port]) begin
           busy_q <= 1'b0;
@@ -143,7 +150,6 @@ module hyd_slice_rsp
         if (rd_ready_i[port]) begin
           busy_q <= 1'b1;
           hold_q <= 1'b0;
-          last_q <= source;
         end else begin
           hold_q <= 1'b1;
         end
@@ -208,6 +214,15 @@ module hyd_slice_rsp
         rd_valid_o[port] && rd_ready_i[port] && !rd_beat_o[port].last |=> rd_valid_o[port] &&
         rd_beat_o[port].last)
     else $error("hyd_slice_rsp: second beat of a line not back to back");
+    for (genvar other = 0; other < NumSources; other++) begin : gen_order_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !busy_q && !hold_q && any_ready && !empty[other] |-> !age_older(
+          head[other].age, head[pick].age
+      ))
+      else $error("hyd_slice_rsp: a younger line left before an older one");
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o[port] |-> !empty[source])
+    else $error("hyd_slice_rsp: read beat offered from an empty queue");
 `endif
   end
 

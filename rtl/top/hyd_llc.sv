@@ -96,7 +96,7 @@ module hyd_llc #(
   // Requester ports
   logic [NumPorts-1:0] port_req_valid;
   hyd_line_req_t [NumPorts-1:0] port_req;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] port_credit;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] port_credit;
   logic [NumPorts-1:0] port_rd_valid;
   hyd_rd_beat_t [NumPorts-1:0] port_rd_beat;
   logic [NumPorts-1:0][NumSlices-1:0] port_ack_valid;
@@ -130,7 +130,7 @@ module hyd_llc #(
   // Request crossbar and response return
   logic [NumSlices-1:0][NumPorts-1:0] slice_req_valid;
   hyd_line_req_t [NumSlices-1:0][NumPorts-1:0] slice_req;
-  logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0] slice_credit;
+  logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] slice_credit;
   logic [NumSlices-1:0][NumPorts-1:0] slice_rd_valid;
   hyd_rd_beat_t [NumSlices-1:0][NumPorts-1:0] slice_rd_beat;
   logic [NumSlices-1:0][NumPorts-1:0] slice_rd_ready;

@@ -1,9 +1,10 @@
 // Response return from the slices to the requester ports
 //
-// Each port takes one read beat per cycle. An age-bounded round robin picks
-// the slice, and the grant stays with that slice until the beat marked last,
-// so both beats of a line leave back to back. Beats and write acknowledges
-// reach the ports through one register, and the ports never push back.
+// Each port takes one read beat per cycle. Among the slices that offer a line
+// to the port, the one whose line is oldest (stamped at the port's AR
+// handshake) goes first, and it keeps the grant for the beat marked last, so
+// both beats of a line leave back to back. Beats and write acknowledges reach
+// the ports through one register, and the ports never push back.
 module hyd_rsp_return #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
@@ -25,17 +26,25 @@ module hyd_rsp_return #(
 
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned NumSlices = Cfg.NumSlices;
-  localparam int unsigned AgeLimit = 16;
+
+  // At most RobEntries - 1 lines of a port can be older than a waiting line, so
+  // with real stamps no line waits this long. A line that does goes first, which
+  // keeps the return starvation-free for any stamps it is given.
+  localparam int unsigned WaitLimit = 2 * Cfg.RobEntries;
+  localparam int unsigned WaitWidth = $clog2(WaitLimit + 1);
 
   logic [NumPorts-1:0][NumSlices-1:0] request;
-  logic [NumPorts-1:0][NumSlices-1:0] arb_grant;
-  logic [NumPorts-1:0] arb_valid;
+  logic [NumPorts-1:0][NumSlices-1:0] urgent;
+  logic [NumPorts-1:0][NumSlices-1:0] oldest;
+  logic [NumPorts-1:0][NumSlices-1:0] first_urgent;
+  logic [NumPorts-1:0][NumSlices-1:0] pick;
   logic [NumPorts-1:0][NumSlices-1:0] grant;
   logic [NumPorts-1:0] accepted;
   hyd_rd_beat_t [NumPorts-1:0] selected_beat;
 
   logic [NumPorts-1:0] locked_q;
   logic [NumPorts-1:0][NumSlices-1:0] locked_slice_q;
+  logic [NumPorts-1:0][NumSlices-1:0][WaitWidth-1:0] wait_q;
   logic [NumPorts-1:0] rd_valid_q;
   hyd_rd_beat_t [NumPorts-1:0] rd_beat_q;
   logic [NumPorts-1:0][NumSlices-1:0] ack_valid_q;
@@ -44,25 +53,41 @@ module hyd_rsp_return #(
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
     for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_request
       assign request[port][slice] = slice_rd_valid_i[slice][port];
+      assign urgent[port][slice]  = request[port][slice] && (wait_q[port][slice] == WaitWidth'(WaitLimit));
     end
 
-    // Slice arbiter; it advances only when a new line starts
-    hyd_rr_arb #(
-        .N(NumSlices),
-        .AgeLimit(AgeLimit)
-    ) u_arb (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .req_i(request[port]),
-        .urgent_i('0),
-        .advance_i(!locked_q[port]),
-        .grant_o(arb_grant[port]),
-        .grant_idx_o(),
-        .grant_valid_o(arb_valid[port])
-    );
+    // Oldest offered line; equal stamps come from one burst and go by slice index
+    always_comb begin
+      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+        oldest[port][slice] = request[port][slice];
+        for (int unsigned other = 0; other < NumSlices; other++) begin
+          if (other != slice && request[port][other]) begin
+            if (age_older(
+                    slice_rd_beat_i[other][port].age, slice_rd_beat_i[slice][port].age
+                ) || ((slice_rd_beat_i[other][port].age == slice_rd_beat_i[slice][port].age) &&
+                      (other < slice))) begin
+              oldest[port][slice] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // Lowest-numbered line past the wait limit
+    always_comb begin
+      first_urgent[port] = '0;
+      for (int slice = NumSlices - 1; slice >= 0; slice--) begin
+        if (urgent[port][slice]) begin
+          first_urgent[port] = '0;
+          first_urgent[port][slice] = 1'b1;
+        end
+      end
+    end
+
+    assign pick[port] = (|urgent[port]) ? first_urgent[port] : oldest[port];
 
     // A started line keeps its slice for the second beat
-    assign grant[port] = locked_q[port] ? locked_slice_q[port] : arb_grant[port];
+    assign grant[port] = locked_q[port] ? locked_slice_q[port] : pick[port];
     assign accepted[port] = |(grant[port] & request[port]);
 
     always_comb begin
@@ -83,16 +108,24 @@ module hyd_rsp_return #(
     end
   end
 
-  // Line lock
+  // Line lock and waiting times
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q <= '0;
       locked_slice_q <= '0;
+      wait_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
         if (accepted[port]) begin
           locked_q[port] <= !selected_beat[port].last;
           locked_slice_q[port] <= grant[port];
+        end
+        for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+          if (!request[port][slice] || grant[port][slice]) begin
+            wait_q[port][slice] <= '0;
+          end else if (!urgent[port][slice]) begin
+            wait_q[port][slice] <= wait_q[port][slice] + 1'b1;
+          end
         end
       end
     end
@@ -150,23 +183,23 @@ module hyd_rsp_return #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Round robin with two-beat grants keeps a slice's wait within 2 * (NumSlices - 1)
-  // cycles, well inside the age bound, and the hit latency budget relies on it
-  localparam int unsigned MaxWait = 2 * (NumSlices - 1);
-  localparam int unsigned WaitWidth = $clog2(MaxWait + 2);
+  // Past the limit a line waits for at most the second beat of a started line
+  // and one line from every lower-numbered slice
+  localparam int unsigned MaxWait = WaitLimit + 2 * NumSlices;
+  localparam int unsigned WaitCountWidth = $clog2(MaxWait + 2);
 
-  logic [NumPorts-1:0][NumSlices-1:0][WaitWidth-1:0] wait_q;
+  logic [NumPorts-1:0][NumSlices-1:0][WaitCountWidth-1:0] waited_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q <= '0;
+      waited_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
         for (int unsigned slice = 0; slice < NumSlices; slice++) begin
           if (!request[port][slice] || grant[port][slice]) begin
-            wait_q[port][slice] <= '0;
-          end else if (wait_q[port][slice] <= WaitWidth'(MaxWait)) begin
-            wait_q[port][slice] <= wait_q[port][slice] + 1'b1;
+            waited_q[port][slice] <= '0;
+          end else if (waited_q[port][slice] <= WaitCountWidth'(MaxWait)) begin
+            waited_q[port][slice] <= waited_q[port][slice] + 1'b1;
           end
         end
       end
@@ -174,12 +207,20 @@ module hyd_rsp_return #(
   end
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
-    for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_wait_checks
-      assert property (wait_q[port][slice] <= WaitWidth'(MaxWait))
-      else
-        $error(
-            "hyd_rsp_return: slice %0d waited past the round-robin bound on port %0d", slice, port
-        );
+    for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice_checks
+      assert property (waited_q[port][slice] <= WaitCountWidth'(MaxWait))
+      else $error("hyd_rsp_return: slice %0d waited past the bound on port %0d", slice, port);
+
+      // A new line never passes an older offered one unless it is past the limit
+      for (genvar other = 0; other < NumSlices; other++) begin : gen_order_checks
+        if (other != slice) begin : gen_pair
+          assert property (!locked_q[port] && grant[port][slice] && !urgent[port][slice] &&
+                           request[port][other] |-> !age_older(
+              slice_rd_beat_i[other][port].age, slice_rd_beat_i[slice][port].age
+          ))
+          else $error("hyd_rsp_return: port %0d took a younger line from slice %0d", port, slice);
+        end
+      end
     end
     assert property ($onehot0(grant[port]))
     else $error("hyd_rsp_return: port %0d grant not one-hot", port);
@@ -188,7 +229,7 @@ module hyd_rsp_return #(
     assert property (locked_q[port] |-> selected_beat[port].last && selected_beat[port].beat !=
                      rd_beat_q[port].beat && selected_beat[port].tag == rd_beat_q[port].tag)
     else $error("hyd_rsp_return: port %0d second beat does not close the line", port);
-    assert property (arb_valid[port] |-> |grant[port])
+    assert property ((|request[port]) |-> accepted[port])
     else $error("hyd_rsp_return: port %0d request without grant", port);
   end
 `endif

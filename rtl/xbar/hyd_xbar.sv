@@ -2,8 +2,8 @@
 //
 // Each port's line request goes to the slice named by the low bits of its
 // hashed line, one register later. The port only sends with a credit for the
-// target (slice, bank) buffer, so nothing here can stall. Credits freed by the
-// slices go back to the ports through one register as well.
+// right kind of entry (read or write) in the target slice bank, so nothing here
+// can stall. Credits freed by the slices go back through one register as well.
 module hyd_xbar #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
@@ -11,10 +11,10 @@ module hyd_xbar #(
     input logic rst_ni,
     input logic [Cfg.NumReqPorts-1:0] port_req_valid_i,
     input hyd_pkg::hyd_line_req_t [Cfg.NumReqPorts-1:0] port_req_i,
-    output logic [Cfg.NumReqPorts-1:0][Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0] port_credit_o,
+    output logic [Cfg.NumReqPorts-1:0][Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] port_credit_o,
     output logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0] slice_req_valid_o,
     output hyd_pkg::hyd_line_req_t [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0] slice_req_o,
-    input logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0][hyd_pkg::BanksPerSlice-1:0] slice_credit_i,
+    input logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] slice_credit_i,
     output logic idle_o
 );
 
@@ -28,7 +28,7 @@ module hyd_xbar #(
   logic [NumPorts-1:0][SliceIdxWidth-1:0] target_slice;
   logic [NumSlices-1:0][NumPorts-1:0] valid_q;
   hyd_line_req_t [NumPorts-1:0] req_q;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] credit_q;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit_q;
 
   // Slice select from the hashed line
   for (genvar port = 0; port < NumPorts; port++) begin : gen_target
@@ -96,12 +96,15 @@ module hyd_xbar #(
   localparam int unsigned CreditWidth = $clog2(Cfg.ReqBufDepth + 1) + 1;
 
   // Credits as seen at the crossbar inputs: never below zero or above the depth
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][CreditWidth-1:0] credit_count_q;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0][CreditWidth-1:0]
+      credit_count_q;
   logic [NumPorts-1:0] target_bank;
+  logic [NumPorts-1:0] target_kind;
   logic [NumPorts-1:0][NumSlices-1:0] valid_by_port;
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_bank
     assign target_bank[port] = port_req_i[port].line[SliceSelWidth];
+    assign target_kind[port] = port_req_i[port].write;
     for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_transpose
       assign valid_by_port[port][slice] = valid_q[slice][port];
     end
@@ -112,7 +115,9 @@ module hyd_xbar #(
       for (int unsigned port = 0; port < NumPorts; port++) begin
         for (int unsigned slice = 0; slice < NumSlices; slice++) begin
           for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-            credit_count_q[port][slice][bank] <= CreditWidth'(Cfg.ReqBufDepth);
+            for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+              credit_count_q[port][slice][bank][kind] <= CreditWidth'(Cfg.ReqBufDepth);
+            end
           end
         end
       end
@@ -120,11 +125,14 @@ module hyd_xbar #(
       for (int unsigned port = 0; port < NumPorts; port++) begin
         for (int unsigned slice = 0; slice < NumSlices; slice++) begin
           for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
-            credit_count_q[port][slice][bank] <= credit_count_q[port][slice][bank]
-                + CreditWidth'(slice_credit_i[slice][port][bank])
-                - CreditWidth'(port_req_valid_i[port]
-                  && (target_slice[port] == SliceIdxWidth'(slice))
-                  && (target_bank[port] == bank[0]));
+            for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+              credit_count_q[port][slice][bank][kind] <= credit_count_q[port][slice][bank][kind]
+                  + CreditWidth'(slice_credit_i[slice][port][bank][kind])
+                  - CreditWidth'(port_req_valid_i[port]
+                    && (target_slice[port] == SliceIdxWidth'(slice))
+                    && (target_bank[port] == bank[0])
+                    && (target_kind[port] == kind[0]));
+            end
           end
         end
       end
@@ -134,14 +142,23 @@ module hyd_xbar #(
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
     for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice_checks
       for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank_checks
-        assert property (port_req_valid_i[port]
-            && (target_slice[port] == SliceIdxWidth'(slice))
-            && (target_bank[port] == bank[0])
-            |-> credit_count_q[port][slice][bank] != '0)
-        else
-          $error("hyd_xbar: port %0d sent to slice %0d bank %0d without credit", port, slice, bank);
-        assert property (credit_count_q[port][slice][bank] <= CreditWidth'(Cfg.ReqBufDepth))
-        else $error("hyd_xbar: more credits than buffer entries");
+        for (genvar kind = 0; kind < NumReqKinds; kind++) begin : gen_kind_checks
+          assert property (port_req_valid_i[port]
+              && (target_slice[port] == SliceIdxWidth'(slice))
+              && (target_bank[port] == bank[0])
+              && (target_kind[port] == kind[0])
+              |-> credit_count_q[port][slice][bank][kind] != '0)
+          else
+            $error(
+                "hyd_xbar: port %0d sent kind %0d to slice %0d bank %0d without credit",
+                port,
+                kind,
+                slice,
+                bank
+            );
+          assert property (credit_count_q[port][slice][bank][kind] <= CreditWidth'(Cfg.ReqBufDepth))
+          else $error("hyd_xbar: more credits than buffer entries");
+        end
       end
     end
     assert property ($onehot0(valid_by_port[port]))

@@ -13,18 +13,20 @@ module xbar_tb;
   localparam int unsigned NumSlices = Cfg.NumSlices;
   localparam int unsigned PhaseCycles = 2000;
   localparam int unsigned NumPhases = 6;
-  // Round robin with two-cycle grants: at most 2 * (NumSlices - 1) cycles of waiting
-  localparam int unsigned MaxReturnWait = 2 * (NumSlices - 1);
+  // Oldest first, with any line that has waited WaitLimit cycles going first:
+  // past the limit a line waits for at most one line from every other slice
+  localparam int unsigned WaitLimit = 2 * Cfg.RobEntries;
+  localparam int unsigned MaxReturnWait = WaitLimit + 2 * NumSlices;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
   logic [NumPorts-1:0] port_req_valid;
   hyd_line_req_t [NumPorts-1:0] port_req;
-  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0] port_credit;
+  logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] port_credit;
   logic [NumSlices-1:0][NumPorts-1:0] slice_req_valid;
   hyd_line_req_t [NumSlices-1:0][NumPorts-1:0] slice_req;
-  logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0] slice_credit;
+  logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] slice_credit;
   logic xbar_idle;
 
   logic [NumSlices-1:0][NumPorts-1:0] slice_rd_valid;
@@ -78,13 +80,14 @@ module xbar_tb;
   int failed;
 
   task automatic step(bit enable);
-    logic [MaxSlices-1:0][MaxReqPorts-1:0][BanksPerSlice-1:0] credit;
+    logic [MaxSlices-1:0][MaxReqPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit;
     logic [MaxSlices-1:0][MaxReqPorts-1:0] valid;
     hyd_rd_beat_t [MaxSlices-1:0][MaxReqPorts-1:0] beat;
     logic [MaxSlices-1:0][MaxReqPorts-1:0] ack_valid;
     hyd_wr_ack_t [MaxSlices-1:0][MaxReqPorts-1:0] ack;
     @(negedge clk);
     cycle++;
+    returns.now = cycle;
 
     // Ports send requests
     for (int p = 0; p < NumPorts; p++) begin
@@ -118,7 +121,9 @@ module xbar_tb;
     for (int p = 0; p < NumPorts; p++) begin
       for (int s = 0; s < NumSlices; s++) begin
         for (int b = 0; b < BanksPerSlice; b++) begin
-          if (port_credit[p][s][b]) requests.on_credit(p, s, b);
+          for (int k = 0; k < NumReqKinds; k++) begin
+            if (port_credit[p][s][b][k]) requests.on_credit(p, s, b, k);
+          end
         end
         if (port_ack_valid[p][s]) returns.check_ack(p, s, port_ack[p][s]);
       end
@@ -127,6 +132,14 @@ module xbar_tb;
     end
 
     // Handshakes of this cycle
+    begin
+      logic [MaxSlices-1:0][MaxReqPorts-1:0] ready;
+      ready = '0;
+      for (int s = 0; s < NumSlices; s++) begin
+        for (int p = 0; p < NumPorts; p++) ready[s][p] = slice_rd_ready[s][p];
+      end
+      returns.check_order(valid, beat, ready);
+    end
     for (int p = 0; p < NumPorts; p++) begin
       if (port_req_valid[p]) requests.on_send(p, port_req[p], cycle);
     end
@@ -144,6 +157,7 @@ module xbar_tb;
     void'($urandom(seed));
     requests = new(NumPorts, NumSlices, Cfg.ReqBufDepth);
     returns = new(NumPorts, NumSlices);
+    returns.wait_limit = WaitLimit;
     port_req_valid = '0;
     port_req = '0;
     slice_credit = '0;
@@ -164,6 +178,9 @@ module xbar_tb;
       requests.accept_percent = $urandom_range(10, 100);
       returns.line_percent = $urandom_range(10, 60);
       returns.ack_percent = $urandom_range(10, 100);
+      // Last phase: one slice's lines always younger than the others' at full load
+      returns.starve_slice = (phase == NumPhases - 1) ? 0 : -1;
+      if (phase == NumPhases - 1) returns.line_percent = 100;
       repeat (PhaseCycles) step(1'b1);
       settle = 0;
       while (!(requests.settled() && returns.settled() && xbar_idle && return_idle) && settle < 1000)
@@ -182,6 +199,16 @@ module xbar_tb;
     $display("MEASURE read_lines %0d", returns.lines);
     $display("MEASURE acknowledges %0d", returns.acks);
     $display("MEASURE max_return_wait %0d cycles", returns.max_wait);
+    $display("MEASURE order_checks %0d", returns.order_checks);
+    $display("MEASURE wait_limit_starts %0d", returns.urgent_starts);
+    if (returns.urgent_starts == 0) begin
+      returns.fail("no line reached the wait limit");
+      failed++;
+    end
+    if (returns.order_checks < 1000) begin
+      returns.fail("too few lines started against others");
+      failed++;
+    end
     if (returns.max_wait > MaxReturnWait) begin
       returns.fail($sformatf("a slice waited %0d cycles for its port", returns.max_wait));
       failed++;

@@ -16,6 +16,7 @@ package xbar_tb_pkg;
   // One line of read data from a slice to a port
   typedef struct {
     logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0]    age;
     bit                     first_beat;
     logic [DataWidth-1:0]   data0;
     logic [DataWidth-1:0]   data1;
@@ -49,11 +50,16 @@ package xbar_tb_pkg;
       depth = buffer_depth;
       for (int p = 0; p < ports; p++)
         for (int s = 0; s < slices; s++)
-          for (int b = 0; b < BanksPerSlice; b++) credits[key(p, s, b)] = depth;
+          for (int b = 0; b < BanksPerSlice; b++)
+            for (int k = 0; k < NumReqKinds; k++) credits[key(p, s, b, k)] = depth;
     endfunction
 
-    function int key(int port, int slice, int bank);
-      return (port * MaxSlices + slice) * BanksPerSlice + bank;
+    function int key(int port, int slice, int bank, int kind);
+      return ((port * MaxSlices + slice) * BanksPerSlice + bank) * NumReqKinds + kind;
+    endfunction
+
+    function int kind_of(hyd_line_req_t request);
+      return request.write ? KindWrite : KindRead;
     endfunction
 
     function int slice_of(hyd_line_req_t request);
@@ -79,12 +85,12 @@ package xbar_tb_pkg;
       request.mask = {$urandom, $urandom};
       for (int word = 0; word < LineDataWidth / 32; word++) request.data[word*32+:32] = $urandom;
       if (!chance(send_percent)) return 0;
-      return credits[key(port, slice_of(request), bank_of(request))] > 0;
+      return credits[key(port, slice_of(request), bank_of(request), kind_of(request))] > 0;
     endfunction
 
     function void on_send(int port, hyd_line_req_t request, int cycle);
       int k;
-      k = key(port, slice_of(request), bank_of(request));
+      k = key(port, slice_of(request), bank_of(request), kind_of(request));
       credits[k]--;
       in_flight[port*MaxSlices+slice_of(request)].push_back('{request: request, cycle: cycle});
       sent++;
@@ -102,32 +108,34 @@ package xbar_tb_pkg;
       if (cycle != expected.cycle + 1)
         fail($sformatf("request took %0d cycles", cycle - expected.cycle));
       bank = bank_of(request);
-      buffers[key(port, slice, bank)].push_back(request);
-      if (buffers[key(port, slice, bank)].size() > depth) begin
-        fail($sformatf("request buffer overflow, port %0d slice %0d bank %0d", port, slice, bank));
+      buffers[key(port, slice, bank, kind_of(request))].push_back(request);
+      if (buffers[key(port, slice, bank, kind_of(request))].size() > depth) begin
+        fail($sformatf("request buffer overflow, port %0d slice %0d bank %0d kind %0d", port, slice,
+                       bank, kind_of(request)));
       end
       received++;
     endfunction
 
     // Which buffer entries the slice frees this cycle
     function void free_entries(
-        output logic [MaxSlices-1:0][MaxReqPorts-1:0][BanksPerSlice-1:0] credit);
+        output logic [MaxSlices-1:0][MaxReqPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit);
       credit = '0;
       for (int s = 0; s < num_slices; s++)
       for (int p = 0; p < num_ports; p++)
-      for (int b = 0; b < BanksPerSlice; b++) begin
+      for (int b = 0; b < BanksPerSlice; b++)
+      for (int kind = 0; kind < NumReqKinds; kind++) begin
         int k;
-        k = key(p, s, b);
+        k = key(p, s, b, kind);
         if (buffers.exists(k) && buffers[k].size() > 0 && chance(accept_percent)) begin
           void'(buffers[k].pop_front());
-          credit[s][p][b] = 1'b1;
+          credit[s][p][b][kind] = 1'b1;
         end
       end
     endfunction
 
-    function void on_credit(int port, int slice, int bank);
-      credits[key(port, slice, bank)]++;
-      if (credits[key(port, slice, bank)] > depth) fail("credit returned twice");
+    function void on_credit(int port, int slice, int bank, int kind);
+      credits[key(port, slice, bank, kind)]++;
+      if (credits[key(port, slice, bank, kind)] > depth) fail("credit returned twice");
     endfunction
 
     function bit settled();
@@ -153,6 +161,11 @@ package xbar_tb_pkg;
     int port_last_slice[int];
     int lines;
     int acks;
+    int order_checks;
+    int wait_limit;
+    int now;
+    int starve_slice = -1;
+    int urgent_starts;
     int line_percent = 30;
     int ack_percent = 30;
 
@@ -178,6 +191,10 @@ package xbar_tb_pkg;
           rd_line_t line;
           line.tag = next_tag[k];
           next_tag[k]++;
+          // Stamps of recent handshakes, so heads of one port arrive out of order
+          line.age = AgeWidth'(now - $urandom_range(0, 40));
+          // Every other slice always older than this one, to reach the wait limit
+          if (starve_slice >= 0) line.age = AgeWidth'((s == starve_slice) ? now : now - 1000);
           line.first_beat = $urandom_range(0, 1);
           for (int word = 0; word < DataWidth / 32; word++) begin
             line.data0[word*32+:32] = $urandom;
@@ -205,11 +222,39 @@ package xbar_tb_pkg;
           second = (beat_of[k] == 1);
           valid[s][p] = 1'b1;
           beat[s][p].tag = line.tag;
+          beat[s][p].age = line.age;
           beat[s][p].beat = second ? !line.first_beat : line.first_beat;
           beat[s][p].last = second;
           beat[s][p].err = line.err;
           beat[s][p].data = (beat[s][p].beat == 0) ? line.data0 : line.data1;
         end
+      end
+    endfunction
+
+    // A port starts the oldest offered line, unless a line has waited past the limit
+    function void check_order(logic [MaxSlices-1:0][MaxReqPorts-1:0] valid,
+                              hyd_rd_beat_t [MaxSlices-1:0][MaxReqPorts-1:0] beat,
+                              logic [MaxSlices-1:0][MaxReqPorts-1:0] ready);
+      for (int p = 0; p < num_ports; p++)
+      for (int s = 0; s < num_slices; s++) begin
+        int k;
+        k = key(s, p);
+        if (!valid[s][p] || !ready[s][p] || beat[s][p].last) continue;
+        if (wait_of.exists(k) && wait_of[k] >= wait_limit) begin
+          urgent_starts++;
+          continue;
+        end
+        order_checks++;
+        for (int other = 0; other < num_slices; other++)
+        if (other != s && valid[other][p] && age_older(beat[other][p].age, beat[s][p].age))
+          fail($sformatf(
+               "port %0d took line of age %0d from slice %0d before age %0d from slice %0d",
+               p,
+               beat[s][p].age,
+               s,
+               beat[other][p].age,
+               other
+               ));
       end
     endfunction
 
