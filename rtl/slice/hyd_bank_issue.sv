@@ -1,15 +1,13 @@
-// Request buffers and issue stage of one bank
+// Issue stage of one bank
 //
-// Each requester port owns ReqBufDepth entries. An entry stays until the tag
-// pipeline accepts it at S1, so a request that must wait for an MSHR returns to
-// its entry and tries again later, and only younger entries of the same port to
-// the same line wait behind it. Every cycle one operation is chosen among the
-// entries, the fill pass offered by the MSHRs and the walker, by round robin
-// with an age bound. A fill pass goes ahead of the rotation, behind aged
-// entries only. A request that finds its port's entries empty can issue in the
-// cycle it arrives. The S1 outcome is registered before the entries see it, so
-// no S1 decision steers the next S0 in the same cycle. Operations that may
-// write a line into the write-back buffer reserve an entry at issue.
+// Every cycle one operation goes to S0: a fill pass first, then the oldest
+// eligible request among the request-buffer entries and the wait queue's head,
+// with the walker in its guaranteed slots and otherwise behind the requests.
+// Age order comes from a matrix that is set as a request lands, from the port's
+// handshake stamps. A read that S1 can't give an MSHR or a merge slot moves to
+// the wait queue. A waiter for any MSHR issues only with the MSHR reserved for
+// its bank, and operations that may write a line into the write-back buffer
+// reserve an entry there at issue.
 module hyd_bank_issue
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -17,64 +15,74 @@ module hyd_bank_issue
     parameter hyd_cfg_t Cfg = HydArrayCfg,
     parameter int unsigned BankId = 0
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                init_done_i,
-    input  logic          [Cfg.NumReqPorts-1:0] req_valid_i,
-    input  hyd_line_req_t [Cfg.NumReqPorts-1:0] req_i,
-    output logic          [Cfg.NumReqPorts-1:0] credit_o,
-    input  logic                                fill_valid_i,
-    input  logic          [   MshrIdxWidth-1:0] fill_idx_i,
-    input  logic          [  LineAddrWidth-1:0] fill_line_i,
-    input  logic                                fill_hold_i,
-    output logic                                fill_issue_o,
-    input  logic                                walk_valid_i,
-    input  hyd_op_e                             walk_op_i,
-    input  logic          [  LineAddrWidth-1:0] walk_line_i,
-    output logic                                walk_issue_o,
-    input  logic                                walk_slot_i,
-    input  logic                                walk_urgent_i,
-    input  logic                                wbb_ok_i,
-    input  logic                                wbb_spare_i,
-    input  logic                                wbb_walker_first_i,
-    output logic                                wbb_want_o,
-    output logic                                wbb_reserve_o,
-    input  logic          [  NumPartitions-1:0] at_cap_i,
-    input  logic                                write_through_i,
-    input  logic                                hold_writes_i,
-    input  logic                                mshr_free_any_i,
-    input  logic          [   Cfg.NumMshrs-1:0] mshr_release_i,
-    input  logic          [Cfg.NumReqPorts-1:0] rd_pop_i,
-    input  logic          [Cfg.NumReqPorts-1:0] ack_pop_i,
-    output hyd_op_t                             s0_o,
-    output logic          [  LineMaskWidth-1:0] s0_mask_o,
-    output logic          [  LineDataWidth-1:0] s0_data_o,
-    input  logic                                s1_req_i,
-    input  logic          [   SlotIdxWidth-1:0] s1_slot_i,
-    input  logic                                s1_accept_i,
-    input  logic                                s1_wait_any_i,
-    input  logic                                s1_wait_mshr_i,
-    input  logic                                s1_retry_i,
-    input  logic          [   MshrIdxWidth-1:0] s1_wait_idx_i,
-    input  logic                                s1_rd_release_i,
-    input  logic                                s1_ack_release_i,
-    output logic                                idle_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 init_done_i,
+    input  logic          [Cfg.NumReqPorts-1:0]                  req_valid_i,
+    input  hyd_line_req_t [Cfg.NumReqPorts-1:0]                  req_i,
+    output logic          [Cfg.NumReqPorts-1:0][NumReqKinds-1:0] credit_o,
+    input  logic                                                 fill_valid_i,
+    input  logic          [   MshrIdxWidth-1:0]                  fill_idx_i,
+    input  logic          [  LineAddrWidth-1:0]                  fill_line_i,
+    input  logic                                                 fill_hold_i,
+    output logic                                                 fill_issue_o,
+    input  logic                                                 walk_valid_i,
+    input  hyd_op_e                                              walk_op_i,
+    input  logic          [  LineAddrWidth-1:0]                  walk_line_i,
+    output logic                                                 walk_issue_o,
+    input  logic                                                 walk_slot_i,
+    input  logic                                                 walk_urgent_i,
+    input  logic                                                 wbb_ok_i,
+    input  logic                                                 wbb_spare_i,
+    input  logic                                                 wbb_walker_first_i,
+    output logic                                                 wbb_want_o,
+    output logic                                                 wbb_reserve_o,
+    input  logic          [  NumPartitions-1:0]                  at_cap_i,
+    input  logic                                                 write_through_i,
+    input  logic                                                 hold_writes_i,
+    input  logic          [   Cfg.NumMshrs-1:0]                  mshr_release_i,
+    input  logic          [   Cfg.NumMshrs-1:0]                  mshr_full_i,
+    input  logic                                                 token_valid_i,
+    input  logic          [   MshrIdxWidth-1:0]                  token_idx_i,
+    output logic                                                 token_done_o,
+    output logic                                                 waiter_valid_o,
+    output logic          [       AgeWidth-1:0]                  waiter_age_o,
+    output logic                                                 queue_busy_o,
+    input  logic          [Cfg.NumReqPorts-1:0]                  rd_pop_i,
+    input  logic          [Cfg.NumReqPorts-1:0]                  ack_pop_i,
+    output hyd_op_t                                              s0_o,
+    output logic          [  LineMaskWidth-1:0]                  s0_mask_o,
+    output logic          [  LineDataWidth-1:0]                  s0_data_o,
+    input  logic                                                 s1_req_i,
+    input  logic          [   SlotIdxWidth-1:0]                  s1_slot_i,
+    input  logic                                                 s1_accept_i,
+    input  logic                                                 s1_wait_any_i,
+    input  logic                                                 s1_wait_mshr_i,
+    input  logic                                                 s1_retry_i,
+    input  logic          [   MshrIdxWidth-1:0]                  s1_wait_idx_i,
+    input  logic                                                 s1_rd_release_i,
+    input  logic                                                 s1_ack_release_i,
+    input  logic                                                 s1_token_i,
+    output logic                                                 idle_o
 );
 
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned Depth = Cfg.ReqBufDepth;
-  localparam int unsigned DepthBits = $clog2(Depth);
-  localparam int unsigned NumEntries = NumPorts * Depth;
-  localparam int unsigned FillCand = NumEntries;
-  localparam int unsigned WalkCand = NumEntries + 1;
-  localparam int unsigned NumCand = NumEntries + 2;
-  localparam int unsigned CandBits = $clog2(NumCand);
+  localparam int unsigned PerKind = NumPorts * Depth;
+  localparam int unsigned NumEntries = 2 * PerKind;
+  localparam int unsigned HeadSlot = NumEntries;
+  localparam int unsigned NumSlots = NumEntries + 1;
+  localparam int unsigned EntryIdxWidth = $clog2(NumEntries);
+  localparam int unsigned SlotBits = $clog2(NumSlots);
+  localparam int unsigned NumSources = NumPorts + 1;
+  localparam int unsigned HeadSource = NumPorts;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned SetBits = $clog2(Cfg.SetsPerSlice);
   localparam int unsigned BankSetBits = SetBits - 1;
   localparam int unsigned BankSetLsb = SliceBits + 1;
   localparam int unsigned RdCreditWidth = $clog2(RspDepth + 1);
   localparam int unsigned AckCreditWidth = $clog2(AckDepth + 1);
+  localparam int unsigned WalkWaitWidth = $clog2(AgeLimit + 1);
   localparam int unsigned PipeStages = 4;
   localparam int unsigned StageWidth = 3;
 
@@ -96,6 +104,7 @@ module hyd_bank_issue
     logic [MshrIdxWidth-1:0] wait_idx;
     logic rd_release;
     logic ack_release;
+    logic token;
   } outcome_t;
 
   typedef struct packed {
@@ -110,68 +119,9 @@ module hyd_bank_issue
     return line[BankSetLsb+:BankSetBits];
   endfunction
 
-  function automatic logic line_bank(logic [LineAddrWidth-1:0] line);
-    return line[SliceBits];
+  function automatic int unsigned slot_source(int unsigned slot);
+    return (slot == HeadSlot) ? HeadSource : (slot % PerKind) / Depth;
   endfunction
-
-  // Some 64-bit word is neither untouched nor fully written
-  function automatic logic mask_partial(logic [LineMaskWidth-1:0] mask);
-    logic partial;
-    partial = 1'b0;
-    for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      if ((mask[word*8+:8] != 8'h00) && (mask[word*8+:8] != 8'hff)) begin
-        partial = 1'b1;
-      end
-    end
-    return partial;
-  endfunction
-
-  hyd_line_req_t entry_q[NumEntries];
-  logic [NumEntries-1:0] valid_q;
-  logic [NumEntries-1:0] inflight_q;
-  logic [NumEntries-1:0] partial_q;
-  logic [NumEntries-1:0] full_q;
-  logic [NumEntries-1:0] wait_any_q;
-  logic [NumEntries-1:0] wait_mshr_q;
-  logic [NumEntries-1:0] wb_need_q;
-  logic [NumEntries-1:0][MshrIdxWidth-1:0] wait_idx_q;
-  logic [NumEntries-1:0][Depth-1:0] dep_q;
-  logic [NumPorts-1:0][RdCreditWidth-1:0] rd_credit_q;
-  logic [NumPorts-1:0][AckCreditWidth-1:0] ack_credit_q;
-  logic [Cfg.NumMshrs-1:0] release_q;
-  logic [Cfg.NumMshrs-1:0] release_q2;
-  outcome_t outcome_q;
-  logic [NumPartitions-1:0] at_cap_q;
-  hazard_t [PipeStages:1] hazard_q;
-
-  logic [NumPorts-1:0] arrive_port;
-  logic [NumPorts-1:0][DepthBits-1:0] arrive_slot;
-  logic [NumPorts-1:0] arrive_has_slot;
-  logic [NumEntries-1:0] arrive;
-  logic [NumEntries-1:0] present;
-  logic [NumEntries-1:0][Depth-1:0] dep_new;
-  logic [NumEntries-1:0] freeing;
-  logic [NumEntries-1:0][LineAddrWidth-1:0] view_line;
-  logic [NumEntries-1:0] view_write;
-  logic [NumEntries-1:0] view_partial;
-  logic [NumEntries-1:0] view_full;
-  logic [NumEntries-1:0] view_blocked;
-  logic [NumEntries-1:0] view_reserve;
-  logic wbb_ok_other;
-  logic [NumCand-1:0] candidate;
-  logic [NumCand-1:0] eligible;
-  logic [CandBits-1:0] grant_idx;
-  logic grant_valid;
-  logic tag_busy;
-  logic data2_busy;
-  logic data3_busy;
-  logic state0_busy;
-  logic issue_entry;
-  logic [SlotIdxWidth-1:0] issue_slot;
-  logic [PortIdWidth-1:0] issue_port;
-  logic [PortIdWidth-1:0] outcome_port;
-  hyd_line_req_t issue_req;
-  hazard_t issue_hazard;
 
   // Set hazard against every operation before its last write
   function automatic logic set_busy(hazard_t [PipeStages:1] hazard, logic [BankSetBits-1:0] set);
@@ -186,63 +136,248 @@ module hyd_bank_issue
     return busy;
   endfunction
 
-  // Arrivals take the first free entry of their port
+  // Request buffers
+  logic [NumEntries-1:0] entry_valid;
+  logic [NumEntries-1:0] entry_arrive;
+  logic [NumEntries-1:0] entry_inflight;
+  logic [NumEntries-1:0] entry_blocked;
+  logic [NumEntries-1:0] entry_wait_any;
+  logic [NumEntries-1:0] entry_wait_mshr;
+  logic [NumEntries-1:0] entry_wb_need;
+  logic [NumEntries-1:0] entry_partial;
+  logic [NumEntries-1:0] entry_full;
+  hyd_line_req_t [NumEntries-1:0] entry_view;
+  logic [LineMaskWidth-1:0] entry_mask;
+  logic [LineDataWidth-1:0] entry_data;
+  logic entry_idle;
+
+  // Wait queue
+  logic queue_push;
+  logic queue_requeue;
+  hyd_wait_entry_t queue_entry;
+  logic head_valid;
+  logic head_ready;
+  hyd_wait_entry_t head;
+  logic head_issue;
+  logic head_leave;
+  logic head_load;
+  logic [AgeWidth-1:0] head_load_age;
+  logic queue_busy;
+
+  // Issue state
+  logic [NumSlots-1:0][NumSlots-1:0] older_q;
+  logic [NumPorts-1:0][RdCreditWidth-1:0] rd_credit_q;
+  logic [NumPorts-1:0][AckCreditWidth-1:0] ack_credit_q;
+  outcome_t outcome_q;
+  logic [NumPartitions-1:0] at_cap_q;
+  hazard_t [PipeStages:1] hazard_q;
+  logic token_spent_q;
+  logic waiter_valid_q;
+  logic [AgeWidth-1:0] waiter_age_q;
+  logic [AgeWidth-1:0] oldest_age;
+  logic [WalkWaitWidth-1:0] walk_wait_q;
+
+  logic [NumSlots-1:0] slot_stored;
+  logic [NumSlots-1:0] slot_load;
+  logic [NumSlots-1:0][AgeWidth-1:0] slot_age;
+  logic [NumSlots-1:0][LineAddrWidth-1:0] slot_line;
+  logic [NumSlots-1:0] slot_write;
+  logic [NumSlots-1:0] slot_reserve;
+  logic [NumSlots-1:0] waiter;
+  logic [NumSlots-1:0] oldest_waiter;
+  logic [NumSlots-1:0] candidate;
+  logic [NumSlots-1:0] eligible;
+  logic [NumSlots-1:0] pick_stored;
+  logic [NumSlots-1:0] pick_arrival;
+  logic [NumSlots-1:0] pick;
+  logic token_usable;
+  logic fill_candidate;
+  logic walk_candidate;
+  logic fill_eligible;
+  logic walk_eligible;
+  logic walk_aged;
+  logic wbb_ok_other;
+  logic tag_busy;
+  logic data2_busy;
+  logic data3_busy;
+  logic state0_busy;
+  logic issue_request;
+  logic issue_entry;
+  logic [SlotBits-1:0] issue_slot;
+  logic [EntryIdxWidth-1:0] issue_entry_idx;
+  logic [PortIdWidth-1:0] issue_port;
+  logic issue_write;
+  logic issue_token;
+  logic outcome_entry;
+  logic outcome_head;
+  logic outcome_read;
+  logic [PortIdWidth-1:0] outcome_port;
+  hazard_t issue_hazard;
+
+  hyd_req_buf #(
+      .Cfg(Cfg),
+      .BankId(BankId)
+  ) u_req_buf (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_valid_i(req_valid_i),
+      .req_i(req_i),
+      .credit_o(credit_o),
+      .valid_o(entry_valid),
+      .arrive_o(entry_arrive),
+      .inflight_o(entry_inflight),
+      .blocked_o(entry_blocked),
+      .wait_any_o(entry_wait_any),
+      .wait_mshr_o(entry_wait_mshr),
+      .wb_need_o(entry_wb_need),
+      .partial_o(entry_partial),
+      .full_o(entry_full),
+      .view_o(entry_view),
+      .issue_i(issue_entry),
+      .issue_slot_i(issue_entry_idx),
+      .issue_mask_o(entry_mask),
+      .issue_data_o(entry_data),
+      .outcome_valid_i(outcome_q.valid && outcome_entry),
+      .outcome_slot_i(EntryIdxWidth'(outcome_q.slot)),
+      .outcome_free_i(outcome_q.accept || outcome_read),
+      .outcome_wait_any_i(outcome_q.wait_any),
+      .outcome_wait_mshr_i(outcome_q.wait_mshr),
+      .outcome_retry_i(outcome_q.retry),
+      .outcome_wait_idx_i(outcome_q.wait_idx),
+      .mshr_release_i(mshr_release_i),
+      .idle_o(entry_idle)
+  );
+
+  // Reads that S1 turned away enter the queue, the head among them
+  assign outcome_entry = int'(outcome_q.slot) < NumEntries;
+  assign outcome_head = int'(outcome_q.slot) == HeadSlot;
+  assign outcome_read = int'(outcome_q.slot) < PerKind;
+  assign outcome_port = outcome_head ? head.port : entry_view[EntryIdxWidth'(outcome_q.slot)].port;
+  assign queue_push = outcome_q.valid && !outcome_q.accept && (outcome_read || outcome_head);
+  assign queue_requeue = outcome_head;
+  assign head_leave = outcome_q.valid && outcome_head;
+
   always_comb begin
-    arrive = '0;
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      arrive_port[port] = req_valid_i[port] && (line_bank(req_i[port].line) == BankId[0]);
-      arrive_slot[port] = '0;
-      arrive_has_slot[port] = 1'b0;
-      for (int k = Depth - 1; k >= 0; k--) begin
-        if (!valid_q[port*Depth+k]) begin
-          arrive_slot[port] = DepthBits'(k);
-          arrive_has_slot[port] = 1'b1;
-        end
-      end
-      if (arrive_port[port] && arrive_has_slot[port]) begin
-        arrive[port*Depth+int'(arrive_slot[port])] = 1'b1;
-      end
+    automatic logic [EntryIdxWidth-1:0] turned = EntryIdxWidth'(outcome_q.slot);
+    queue_entry = '{
+        line: entry_view[turned].line,
+        port: entry_view[turned].port,
+        tag: entry_view[turned].tag,
+        age: entry_view[turned].age,
+        crit_beat: entry_view[turned].crit_beat,
+        part: entry_view[turned].part,
+        stash: entry_view[turned].stash,
+        window_hit: entry_view[turned].window_hit,
+        wait_any: outcome_q.wait_any,
+        wait_idx: outcome_q.wait_idx
+    };
+    if (outcome_head) begin
+      queue_entry = head;
+      queue_entry.wait_any = outcome_q.wait_any;
+      queue_entry.wait_idx = outcome_q.wait_idx;
     end
   end
 
-  always_comb begin
-    freeing = '0;
-    if (outcome_q.valid && outcome_q.accept) begin
-      freeing[outcome_q.slot] = 1'b1;
-    end
-  end
+  hyd_wait_queue #(
+      .Cfg(Cfg)
+  ) u_wait_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(queue_push),
+      .push_requeue_i(queue_requeue),
+      .push_entry_i(queue_entry),
+      .mshr_full_i(mshr_full_i),
+      .head_valid_o(head_valid),
+      .head_ready_o(head_ready),
+      .head_o(head),
+      .head_issue_i(head_issue),
+      .head_leave_i(head_leave),
+      .head_load_o(head_load),
+      .head_load_age_o(head_load_age),
+      .busy_o(queue_busy)
+  );
 
-  // Entry view: stored request, or the one arriving now. An arrival issues at
-  // once only into an empty port buffer, else it waits a cycle for its same-line
-  // check, which keeps the line compare off the issue path. The cap flags are a
-  // cycle old for the same reason. A write that meets a fresh cap without a
-  // reserved write-back entry retries from S1.
+  // A new read that misses goes behind the queued ones while any is waiting
+  assign queue_busy_o = queue_busy || queue_push;
+
+  // Slots of the age matrix: every entry, then the queue head
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
-      automatic int unsigned port = i >> DepthBits;
-      present[i] = valid_q[i] || arrive[i];
-      if (valid_q[i]) begin
-        view_line[i] = entry_q[i].line;
-        view_write[i] = entry_q[i].write;
-        view_partial[i] = partial_q[i];
-        view_full[i] = full_q[i];
-        view_reserve[i] = entry_q[i].write &&
-            (write_through_i || wb_need_q[i] || at_cap_q[entry_q[i].part]);
-      end else begin
-        view_line[i] = req_i[port].line;
-        view_write[i] = req_i[port].write;
-        view_partial[i] = mask_partial(req_i[port].mask);
-        view_full[i] = &req_i[port].mask;
-        view_reserve[i] = req_i[port].write && (write_through_i || at_cap_q[req_i[port].part]);
+      slot_stored[i] = entry_valid[i];
+      slot_load[i] = entry_arrive[i];
+      slot_age[i] = entry_view[i].age;
+      slot_line[i] = entry_view[i].line;
+      slot_write[i] = entry_view[i].write;
+      slot_reserve[i] = entry_view[i].write &&
+          (write_through_i || at_cap_q[entry_view[i].part] || (entry_valid[i] && entry_wb_need[i]));
+    end
+    slot_stored[HeadSlot] = head_valid;
+    slot_load[HeadSlot] = head_load;
+    slot_age[HeadSlot] = head_load ? head_load_age : head.age;
+    slot_line[HeadSlot] = head.line;
+    slot_write[HeadSlot] = 1'b0;
+    slot_reserve[HeadSlot] = 1'b0;
+  end
+
+  // Age matrix: older_q[a][b] is set while slot a holds an older request than
+  // slot b. Each landing request is compared once with the stamps held, and
+  // requests landing together with each other, ties going to the lower slot.
+  logic [NumSources-1:0][  AgeWidth-1:0] source_age;
+  logic [NumSources-1:0][  NumSlots-1:0] source_older;
+  logic [NumSources-1:0][NumSources-1:0] source_before;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      source_age[port] = req_i[port].age;
+    end
+    source_age[HeadSource] = head_load_age;
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        source_older[source][slot] = age_older(source_age[source], slot_age[slot]);
       end
-      dep_new[i] = '0;
-      for (int unsigned k = 0; k < Depth; k++) begin
-        if (valid_q[port*Depth+k] && !freeing[port*Depth+k] &&
-            (entry_q[port*Depth+k].line == req_i[port].line)) begin
-          dep_new[i][k] = 1'b1;
+      for (int unsigned other = 0; other < NumSources; other++) begin
+        source_before[source][other] = age_older(source_age[source], source_age[other]) ||
+            ((source_age[source] == source_age[other]) && (source < other));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NumSlots; a++) begin
+        for (int unsigned b = 0; b < NumSlots; b++) begin
+          if (a != b) begin
+            if (slot_load[a] && slot_load[b]) begin
+              older_q[a][b] <= source_before[slot_source(a)][slot_source(b)];
+            end else if (slot_load[a]) begin
+              older_q[a][b] <= source_older[slot_source(a)][b];
+            end else if (slot_load[b]) begin
+              older_q[a][b] <= !source_older[slot_source(b)][a];
+            end
+          end
         end
       end
-      view_blocked[i] = valid_q[i] ? (|dep_q[i]) : (valid_q[port*Depth+:Depth] != '0);
+    end
+  end
+
+  // Waiters for any MSHR: the oldest issues with its bank's reservation. Writes
+  // held by a FLUSH_ALL don't count, so they never sit on a reservation that a
+  // queued read could use.
+  assign token_usable = token_valid_i && !token_spent_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      waiter[i] = entry_valid[i] && entry_wait_any[i] && !entry_inflight[i] && !hold_writes_i;
+    end
+    waiter[HeadSlot] = head_valid && head.wait_any;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      automatic logic [NumSlots-1:0] older_waiters;
+      for (int unsigned other = 0; other < NumSlots; other++) begin
+        older_waiters[other] = waiter[other] && older_q[other][slot];
+      end
+      oldest_waiter[slot] = waiter[slot] && (older_waiters == '0);
     end
   end
 
@@ -261,109 +396,140 @@ module hyd_bank_issue
 
   // Candidates and their hold rules, before the write-back buffer check
   always_comb begin
-    candidate = '0;
     for (int unsigned i = 0; i < NumEntries; i++) begin
-      automatic int unsigned port = i >> DepthBits;
+      automatic int unsigned port = (i % PerKind) / Depth;
       automatic logic waiting;
       automatic logic credit_ok;
-      waiting = wait_mshr_q[i] || (wait_any_q[i] && !mshr_free_any_i);
-      credit_ok = view_write[i] ? (ack_credit_q[port] != '0) : (rd_credit_q[port] != '0);
-      candidate[i] = init_done_i && present[i] && !inflight_q[i] && !view_blocked[i] &&
-          !waiting && credit_ok && !tag_busy && !data2_busy &&
-          !(view_write[i] && hold_writes_i) && !set_busy(hazard_q, bank_set(view_line[i]));
+      waiting = entry_wait_mshr[i] || (entry_wait_any[i] && !(token_usable && oldest_waiter[i]));
+      credit_ok = slot_write[i] ? (ack_credit_q[port] != '0) : (rd_credit_q[port] != '0);
+      candidate[i] = init_done_i && (entry_valid[i] || entry_arrive[i]) && !entry_inflight[i] &&
+          !entry_blocked[i] && !waiting && credit_ok && !tag_busy && !data2_busy &&
+          !(slot_write[i] && hold_writes_i) && !set_busy(hazard_q, bank_set(slot_line[i]));
     end
-    candidate[FillCand] = init_done_i && fill_valid_i && !fill_hold_i && !tag_busy &&
-        !data2_busy && !data3_busy && !set_busy(hazard_q, bank_set(fill_line_i));
+    candidate[HeadSlot] = init_done_i && head_ready &&
+        (!head.wait_any || (token_usable && oldest_waiter[HeadSlot])) &&
+        (rd_credit_q[head.port] != '0) && !tag_busy && !data2_busy &&
+        !set_busy(hazard_q, bank_set(head.line));
+    fill_candidate = init_done_i && fill_valid_i && !fill_hold_i && !tag_busy && !data2_busy &&
+        !data3_busy && !set_busy(hazard_q, bank_set(fill_line_i));
     if (walk_op_i == OpInit) begin
-      candidate[WalkCand] = walk_valid_i && !tag_busy && !state0_busy &&
+      walk_candidate = walk_valid_i && !tag_busy && !state0_busy &&
           !set_busy(hazard_q, bank_set(walk_line_i));
     end else begin
-      candidate[WalkCand] = walk_valid_i && !tag_busy && !data2_busy &&
+      walk_candidate = walk_valid_i && !tag_busy && !data2_busy &&
           !set_busy(hazard_q, bank_set(walk_line_i));
     end
   end
 
   always_comb begin
-    eligible   = candidate;
-    wbb_want_o = candidate[FillCand] || (candidate[WalkCand] && (walk_op_i == OpWalk));
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      if (view_reserve[i]) begin
-        eligible[i] = candidate[i] && wbb_ok_other;
-        wbb_want_o  = wbb_want_o || candidate[i];
+    wbb_want_o = fill_candidate || (walk_candidate && (walk_op_i == OpWalk));
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      eligible[slot] = candidate[slot];
+      if (slot_reserve[slot]) begin
+        eligible[slot] = candidate[slot] && wbb_ok_other;
+        wbb_want_o = wbb_want_o || candidate[slot];
       end
     end
-    eligible[FillCand] = candidate[FillCand] && wbb_ok_other;
-    if (walk_op_i == OpWalk) begin
-      eligible[WalkCand] = candidate[WalkCand] && wbb_ok_i;
-    end
+    fill_eligible = fill_candidate && wbb_ok_other;
+    walk_eligible = walk_candidate && ((walk_op_i != OpWalk) || wbb_ok_i);
+  end
 
-    // The walker's guaranteed slot, and a power-fail flush directly below fill passes
-    if ((walk_slot_i || walk_urgent_i) && eligible[WalkCand]) begin
-      eligible[NumEntries-1:0] = '0;
-      if (walk_slot_i) begin
-        eligible[FillCand] = 1'b0;
+  // Oldest stored request by the matrix; requests landing this cycle are younger
+  // than every stored one and go in port order
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      automatic logic [NumSlots-1:0] older_eligible;
+      for (int unsigned other = 0; other < NumSlots; other++) begin
+        older_eligible[other] = eligible[other] && slot_stored[other] && older_q[other][slot];
       end
+      pick_stored[slot] = eligible[slot] && slot_stored[slot] && (older_eligible == '0);
     end
-    if (walk_urgent_i && eligible[FillCand]) begin
-      eligible[NumEntries-1:0] = '0;
+    pick_arrival = '0;
+    for (int slot = NumEntries - 1; slot >= 0; slot--) begin
+      if (eligible[slot] && !slot_stored[slot]) begin
+        pick_arrival = '0;
+        pick_arrival[slot] = 1'b1;
+      end
     end
   end
 
-  // A fill pass is urgent because its writes already have their B. Left in the
-  // rotation it trails a stream of new requests by many cycles, and the line
-  // counts lag the acknowledged writes.
-  hyd_rr_arb #(
-      .N(NumCand),
-      .AgeLimit(AgeLimit)
-  ) u_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(eligible),
-      .urgent_i(NumCand'(1) << FillCand),
-      .advance_i(grant_valid),
-      .grant_o(),
-      .grant_idx_o(grant_idx),
-      .grant_valid_o(grant_valid)
-  );
-
-  // Chosen operation
-  assign issue_entry  = grant_valid && (int'(grant_idx) < NumEntries);
-  assign issue_slot   = SlotIdxWidth'(grant_idx);
-  assign issue_port   = PortIdWidth'(issue_slot >> DepthBits);
-  assign outcome_port = PortIdWidth'(outcome_q.slot >> DepthBits);
-  assign fill_issue_o = grant_valid && (int'(grant_idx) == FillCand);
-  assign walk_issue_o = grant_valid && (int'(grant_idx) == WalkCand);
+  // Fill passes first, then the walker in its guaranteed slot or when aged,
+  // then requests. A guaranteed slot also goes ahead of a fill pass, and a
+  // power-fail flush ranks directly below fill passes.
+  assign walk_aged = walk_wait_q == WalkWaitWidth'(AgeLimit);
 
   always_comb begin
-    issue_req = req_i[issue_port];
-    if (valid_q[issue_slot]) begin
-      issue_req = entry_q[issue_slot];
+    fill_issue_o = 1'b0;
+    walk_issue_o = 1'b0;
+    pick = '0;
+    if (walk_slot_i && walk_eligible) begin
+      walk_issue_o = 1'b1;
+    end else if (fill_eligible) begin
+      fill_issue_o = 1'b1;
+    end else if ((walk_urgent_i || walk_aged) && walk_eligible) begin
+      walk_issue_o = 1'b1;
+    end else if (pick_stored != '0) begin
+      pick = pick_stored;
+    end else if (pick_arrival != '0) begin
+      pick = pick_arrival;
+    end else begin
+      walk_issue_o = walk_eligible;
     end
   end
+
+  always_comb begin
+    issue_slot = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (pick[slot]) begin
+        issue_slot = SlotBits'(slot);
+      end
+    end
+  end
+
+  assign issue_request = pick != '0;
+  assign issue_entry = issue_request && !pick[HeadSlot];
+  assign head_issue = pick[HeadSlot];
+  assign issue_write = slot_write[issue_slot];
+  assign issue_entry_idx = EntryIdxWidth'(issue_slot);
+  assign issue_port = pick[HeadSlot] ? head.port : entry_view[issue_entry_idx].port;
+  assign issue_token = issue_request && (pick & oldest_waiter) != '0;
 
   always_comb begin
     s0_o = '0;
-    s0_mask_o = issue_req.mask;
-    s0_data_o = issue_req.data;
+    s0_mask_o = entry_mask;
+    s0_data_o = entry_data;
     issue_hazard = '0;
-    if (issue_entry) begin
+    if (issue_request) begin
       s0_o.valid = 1'b1;
-      s0_o.op = issue_req.write ? OpWrite : OpRead;
-      s0_o.slot = issue_slot;
-      s0_o.line = issue_req.line;
-      s0_o.reserved = view_reserve[issue_slot];
-      s0_o.partial = view_partial[issue_slot] ||
-          (view_reserve[issue_slot] && !view_full[issue_slot]);
-      s0_o.full = view_full[issue_slot];
-      s0_o.port = issue_req.port;
-      s0_o.tag = issue_req.tag;
-      s0_o.crit_beat = issue_req.crit_beat;
-      s0_o.part = issue_req.part;
-      s0_o.stash = issue_req.stash;
-      s0_o.window_hit = issue_req.window_hit;
-      s0_o.event_id = issue_req.event_id;
-      s0_o.event_en = issue_req.event_en;
-      issue_hazard.last = !issue_req.write ? LastRead :
+      s0_o.op = issue_write ? OpWrite : OpRead;
+      s0_o.slot = SlotIdxWidth'(issue_slot);
+      s0_o.line = slot_line[issue_slot];
+      s0_o.port = issue_port;
+      s0_o.token = issue_token;
+      s0_o.mshr = token_idx_i;
+      if (head_issue) begin
+        s0_o.queued = 1'b1;
+        s0_o.tag = head.tag;
+        s0_o.age = head.age;
+        s0_o.crit_beat = head.crit_beat;
+        s0_o.part = head.part;
+        s0_o.stash = head.stash;
+        s0_o.window_hit = head.window_hit;
+      end else begin
+        s0_o.reserved = slot_reserve[issue_slot];
+        s0_o.partial = entry_partial[issue_entry_idx] ||
+            (slot_reserve[issue_slot] && !entry_full[issue_entry_idx]);
+        s0_o.full = entry_full[issue_entry_idx];
+        s0_o.tag = entry_view[issue_entry_idx].tag;
+        s0_o.age = entry_view[issue_entry_idx].age;
+        s0_o.crit_beat = entry_view[issue_entry_idx].crit_beat;
+        s0_o.part = entry_view[issue_entry_idx].part;
+        s0_o.stash = entry_view[issue_entry_idx].stash;
+        s0_o.window_hit = entry_view[issue_entry_idx].window_hit;
+        s0_o.event_id = entry_view[issue_entry_idx].event_id;
+        s0_o.event_en = entry_view[issue_entry_idx].event_en;
+      end
+      issue_hazard.last = !issue_write ? LastRead :
           (s0_o.partial ? LastWritePartial : LastWriteFull);
     end else if (fill_issue_o) begin
       s0_o.valid = 1'b1;
@@ -387,21 +553,34 @@ module hyd_bank_issue
 
   assign wbb_reserve_o = s0_o.valid && s0_o.reserved;
 
+  // The reservation ends with the lookup that used it, or goes back when no
+  // waiter is left to use it
+  assign token_done_o  = (outcome_q.valid && outcome_q.token) || (token_usable && (waiter == '0));
+
+  always_comb begin
+    oldest_age = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (oldest_waiter[slot]) begin
+        oldest_age = oldest_age | slot_age[slot];
+      end
+    end
+  end
+
   // Operations in S1..S4
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hazard_q   <= '0;
-      release_q  <= '0;
-      release_q2 <= '0;
-      outcome_q  <= '0;
-      at_cap_q   <= '0;
+      hazard_q <= '0;
+      outcome_q <= '0;
+      at_cap_q <= '0;
+      token_spent_q <= 1'b0;
+      waiter_valid_q <= 1'b0;
+      waiter_age_q <= '0;
+      walk_wait_q <= '0;
     end else begin
       hazard_q[1] <= issue_hazard;
       for (int unsigned stage = 2; stage <= PipeStages; stage++) begin
         hazard_q[stage] <= hazard_q[stage-1];
       end
-      release_q <= mshr_release_i;
-      release_q2 <= release_q;
       at_cap_q <= at_cap_i;
       outcome_q <= '{
           valid: s1_req_i,
@@ -412,72 +591,20 @@ module hyd_bank_issue
           retry: s1_retry_i,
           wait_idx: s1_wait_idx_i,
           rd_release: s1_rd_release_i,
-          ack_release: s1_ack_release_i
+          ack_release: s1_ack_release_i,
+          token: s1_token_i
       };
-    end
-  end
-
-  // Entry state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      inflight_q <= '0;
-      partial_q <= '0;
-      full_q <= '0;
-      wait_any_q <= '0;
-      wait_mshr_q <= '0;
-      wait_idx_q <= '0;
-      wb_need_q <= '0;
-      dep_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < NumEntries; i++) begin
-        automatic int unsigned port = i >> DepthBits;
-        if (wait_mshr_q[i] && mshr_release_i[wait_idx_q[i]]) begin
-          wait_mshr_q[i] <= 1'b0;
-        end
-        if (arrive[i]) begin
-          valid_q[i] <= 1'b1;
-          partial_q[i] <= mask_partial(req_i[port].mask);
-          full_q[i] <= &req_i[port].mask;
-          dep_q[i] <= dep_new[i];
-          wait_any_q[i] <= 1'b0;
-          wait_mshr_q[i] <= 1'b0;
-          wb_need_q[i] <= 1'b0;
-        end
-        for (int unsigned k = 0; k < Depth; k++) begin
-          if (freeing[port*Depth+k]) begin
-            dep_q[i][k] <= 1'b0;
-          end
-        end
+      if (token_done_o) begin
+        token_spent_q <= 1'b0;
+      end else if (issue_token) begin
+        token_spent_q <= 1'b1;
       end
-      if (issue_entry) begin
-        inflight_q[issue_slot] <= 1'b1;
-      end
-      if (outcome_q.valid) begin
-        inflight_q[outcome_q.slot] <= 1'b0;
-        if (outcome_q.accept) begin
-          valid_q[outcome_q.slot] <= 1'b0;
-          wait_any_q[outcome_q.slot] <= 1'b0;
-          wait_mshr_q[outcome_q.slot] <= 1'b0;
-        end else begin
-          // A release seen since the lookup means the MSHR already moved on
-          wait_any_q[outcome_q.slot] <= outcome_q.wait_any;
-          wait_mshr_q[outcome_q.slot] <= outcome_q.wait_mshr &&
-              !mshr_release_i[outcome_q.wait_idx] && !release_q[outcome_q.wait_idx] &&
-              !release_q2[outcome_q.wait_idx];
-          wait_idx_q[outcome_q.slot] <= outcome_q.wait_idx;
-          if (outcome_q.retry) begin
-            wb_need_q[outcome_q.slot] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      if (arrive[i]) begin
-        entry_q[i] <= req_i[i>>DepthBits];
+      waiter_valid_q <= waiter != '0;
+      waiter_age_q   <= oldest_age;
+      if (walk_issue_o || !walk_eligible) begin
+        walk_wait_q <= '0;
+      end else if (!walk_aged) begin
+        walk_wait_q <= walk_wait_q + 1'b1;
       end
     end
   end
@@ -495,8 +622,8 @@ module hyd_bank_issue
         automatic logic rd_take;
         automatic logic ack_take;
         retire_port = outcome_q.valid && (outcome_port == PortIdWidth'(port));
-        rd_take = issue_entry && (issue_port == PortIdWidth'(port)) && !issue_req.write;
-        ack_take = issue_entry && (issue_port == PortIdWidth'(port)) && issue_req.write;
+        rd_take = issue_request && (issue_port == PortIdWidth'(port)) && !issue_write;
+        ack_take = issue_request && (issue_port == PortIdWidth'(port)) && issue_write;
         rd_credit_q[port] <= rd_credit_q[port] - RdCreditWidth'(rd_take) +
             RdCreditWidth'(rd_pop_i[port]) + RdCreditWidth'(retire_port && outcome_q.rd_release);
         ack_credit_q[port] <= ack_credit_q[port] - AckCreditWidth'(ack_take) +
@@ -505,14 +632,9 @@ module hyd_bank_issue
     end
   end
 
-  always_comb begin
-    credit_o = '0;
-    if (outcome_q.valid && outcome_q.accept) begin
-      credit_o[outcome_port] = 1'b1;
-    end
-  end
-
-  assign idle_o = (valid_q == '0) && !hazard_q[1].valid && !hazard_q[2].valid &&
+  assign waiter_valid_o = waiter_valid_q;
+  assign waiter_age_o = waiter_age_q;
+  assign idle_o = entry_idle && !queue_busy && !hazard_q[1].valid && !hazard_q[2].valid &&
       !hazard_q[3].valid && !hazard_q[4].valid;
 
 `ifndef SYNTHESIS
@@ -521,32 +643,39 @@ module hyd_bank_issue
   default disable iff (!rst_ni);
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_assert
-    assert property (arrive_port[port] |-> arrive_has_slot[port])
-    else $error("hyd_bank_issue: request without a free entry on port %0d", port);
     assert property (rd_credit_q[port] <= RdCreditWidth'(RspDepth))
     else $error("hyd_bank_issue: read credit overflow");
     assert property (ack_credit_q[port] <= AckCreditWidth'(AckDepth))
     else $error("hyd_bank_issue: ack credit overflow");
-    assert property (arrive_port[port] |-> req_i[port].port == PortIdWidth'(port))
-    else $error("hyd_bank_issue: request port field differs from its port");
   end
 
-  assert property (s1_req_i |-> valid_q[s1_slot_i] && inflight_q[s1_slot_i])
-  else $error("hyd_bank_issue: S1 outcome for an entry not in flight");
-  assert property (outcome_q.valid |-> valid_q[outcome_q.slot] && inflight_q[outcome_q.slot])
-  else $error("hyd_bank_issue: S1 outcome for an entry not in flight");
+  for (genvar a = 0; a < NumSlots; a++) begin : gen_age_assert
+    for (genvar b = a + 1; b < NumSlots; b++) begin : gen_pair
+      assert property (slot_stored[a] && slot_stored[b] |-> older_q[a][b] != older_q[b][a])
+      else $error("hyd_bank_issue: slots %0d and %0d have no age order", a, b);
+    end
+  end
+
+  assert property ($onehot0(pick))
+  else $error("hyd_bank_issue: two requests issued at once");
+  assert property ($onehot0({issue_request, fill_issue_o, walk_issue_o}))
+  else $error("hyd_bank_issue: two operations issued at once");
+  assert property (s1_req_i && (int'(s1_slot_i) == HeadSlot) |-> !s1_retry_i)
+  else $error("hyd_bank_issue: queued read sent back for a write-back entry");
+  assert property (s1_req_i |-> int'(s1_slot_i) < NumSlots)
+  else $error("hyd_bank_issue: S1 outcome for no slot");
   assert property (wbb_reserve_o |-> wbb_ok_i)
   else $error("hyd_bank_issue: write-back entry reserved without room");
-  assert property (walk_slot_i && eligible[WalkCand] |-> walk_issue_o)
+  assert property (walk_slot_i && walk_eligible |-> walk_issue_o)
   else $error("hyd_bank_issue: walker missed its guaranteed slot");
-  assert property (issue_entry |-> !inflight_q[issue_slot])
-  else $error("hyd_bank_issue: entry issued twice");
   assert property (s1_req_i && !s1_accept_i |-> s1_wait_any_i || s1_wait_mshr_i || s1_retry_i)
   else $error("hyd_bank_issue: request rejected without a reason");
-  assert property ((Depth & (Depth - 1)) == 0)
-  else $error("hyd_bank_issue: ReqBufDepth must be a power of two");
-  assert property (NumEntries <= (1 << SlotIdxWidth))
-  else $error("hyd_bank_issue: too many request-buffer entries");
+  assert property (issue_token |-> token_usable && $onehot(pick & oldest_waiter))
+  else $error("hyd_bank_issue: reservation used by a request that does not wait for it");
+  assert property (issue_token |=> token_spent_q)
+  else $error("hyd_bank_issue: reservation used twice");
+  assert property (NumSlots <= (1 << SlotIdxWidth))
+  else $error("hyd_bank_issue: too many issue slots");
 `endif
 
 endmodule

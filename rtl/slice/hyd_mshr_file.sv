@@ -23,7 +23,9 @@ module hyd_mshr_file
     input  logic           [  BanksPerSlice-1:0]                    alloc_intent_i,
     output logic           [  BanksPerSlice-1:0]                    free_ok_o,
     output logic           [  BanksPerSlice-1:0][ MshrIdxWidth-1:0] free_idx_o,
-    output logic                                                    free_any_o,
+    input  logic           [   Cfg.NumMshrs-1:0]                    reserved_i,
+    output logic           [   Cfg.NumMshrs-1:0]                    free_o,
+    output logic           [   Cfg.NumMshrs-1:0]                    full_o,
     input  hyd_mshr_upd_t  [  BanksPerSlice-1:0]                    upd_i,
     input  logic           [  BanksPerSlice-1:0][ MshrIdxWidth-1:0] view_idx_i,
     output hyd_mshr_view_t [  BanksPerSlice-1:0]                    view_o,
@@ -58,7 +60,7 @@ module hyd_mshr_file
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned CreditWidth = $clog2(MshrRspDepth + 1);
-  localparam int unsigned AgeWidth = $clog2(AgeLimit + 1);
+  localparam int unsigned CopyWaitWidth = $clog2(AgeLimit + 1);
 
   // Control state
   logic [NumMshrs-1:0] valid_q;
@@ -86,6 +88,7 @@ module hyd_mshr_file
   logic [NumMshrs-1:0] event_en_q;
   logic [NumMshrs-1:0][NumReadSlots-1:0][PortIdWidth-1:0] slot_port_q;
   logic [NumMshrs-1:0][NumReadSlots-1:0][RobIdxWidth-1:0] slot_tag_q;
+  logic [NumMshrs-1:0][NumReadSlots-1:0][AgeWidth-1:0] slot_age_q;
   logic [NumMshrs-1:0][NumReadSlots-1:0] slot_crit_q;
 
   // Written bytes and poison; the line data is in the RAMs
@@ -108,13 +111,23 @@ module hyd_mshr_file
 
   // Free MSHRs for the two banks
   logic [NumMshrs-1:0] free_vec;
+  logic free_any;
   logic [IdxBits-1:0] free_low;
   logic [IdxBits-1:0] free_high;
   logic free_multi;
   logic alloc_priority_q;
 
-  assign free_vec   = ~valid_q;
-  assign free_any_o = |free_vec;
+  // Reserved MSHRs are kept out of the pool that S1 allocates from
+  assign free_o   = ~valid_q;
+  assign free_vec = ~valid_q & ~reserved_i;
+  assign free_any = |free_vec;
+
+  // An MSHR that can take no more reads sends a read to the wait queue
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshrs; i++) begin
+      full_o[i] = valid_q[i] && matchable_q[i] && (merged_q[i] == MergeCountWidth'(MaxMerged));
+    end
+  end
 
   always_comb begin
     free_low  = '0;
@@ -133,15 +146,15 @@ module hyd_mshr_file
 
   // With one MSHR left and both banks asking, the banks take turns
   assign free_multi = free_low != free_high;
-  assign free_ok_o[0] = free_any_o && (free_multi || !alloc_intent_i[1] || !alloc_priority_q);
-  assign free_ok_o[1] = free_any_o && (free_multi || !alloc_intent_i[0] || alloc_priority_q);
+  assign free_ok_o[0] = free_any && (free_multi || !alloc_intent_i[1] || !alloc_priority_q);
+  assign free_ok_o[1] = free_any && (free_multi || !alloc_intent_i[0] || alloc_priority_q);
   assign free_idx_o[0] = MshrIdxWidth'(free_low);
   assign free_idx_o[1] = MshrIdxWidth'(free_high);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_priority_q <= 1'b0;
-    end else if (free_any_o && !free_multi && (&alloc_intent_i)) begin
+    end else if (free_any && !free_multi && (&alloc_intent_i)) begin
       alloc_priority_q <= !alloc_priority_q;
     end
   end
@@ -271,7 +284,7 @@ module hyd_mshr_file
   logic ar_valid_q;
   logic [IdxBits-1:0] ar_idx_q;
   logic [LineAddrWidth-1:0] ar_line_q;
-  logic [AgeWidth-1:0] copy_wait_q;
+  logic [CopyWaitWidth-1:0] copy_wait_q;
   logic copy_starved;
 
   always_comb begin
@@ -334,7 +347,7 @@ module hyd_mshr_file
 
   assign copy_valid_o = (|copy_cand) && buf_copy_ok;
   assign copy_idx_o   = wbb_idx_q[copy_sel];
-  assign copy_starved = copy_wait_q == AgeWidth'(AgeLimit);
+  assign copy_starved = copy_wait_q == CopyWaitWidth'(AgeLimit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,6 +372,7 @@ module hyd_mshr_file
   logic [IdxBits-1:0] rsp_idx_q;
   logic [PortIdWidth-1:0] rsp_port_q;
   logic [RobIdxWidth-1:0] rsp_tag_q;
+  logic [AgeWidth-1:0] rsp_age_q;
   logic rsp_crit_q;
   logic rsp_err_q;
 
@@ -405,6 +419,7 @@ module hyd_mshr_file
       rsp_idx_q   <= '0;
       rsp_port_q  <= '0;
       rsp_tag_q   <= '0;
+      rsp_age_q   <= '0;
       rsp_crit_q  <= 1'b0;
       rsp_err_q   <= 1'b0;
       for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -416,6 +431,7 @@ module hyd_mshr_file
         rsp_idx_q  <= rsp_sel;
         rsp_port_q <= slot_port_q[rsp_sel][rsp_slot];
         rsp_tag_q  <= slot_tag_q[rsp_sel][rsp_slot];
+        rsp_age_q  <= slot_age_q[rsp_sel][rsp_slot];
         rsp_crit_q <= slot_crit_q[rsp_sel][rsp_slot];
         rsp_err_q  <= fill_err_q[rsp_sel] || (|poison_q[rsp_sel]);
       end
@@ -430,6 +446,7 @@ module hyd_mshr_file
   assign rsp_port_o = rsp_port_q;
   assign rsp_line_o = '{
           tag: rsp_tag_q,
+          age: rsp_age_q,
           crit_beat: rsp_crit_q,
           err: rsp_err_q,
           data: buf_read_data
@@ -617,12 +634,14 @@ module hyd_mshr_file
         event_en_q[i] <= upd_sel[i].event_en;
         slot_port_q[i][0] <= upd_sel[i].port;
         slot_tag_q[i][0] <= upd_sel[i].tag;
+        slot_age_q[i][0] <= upd_sel[i].age;
         slot_crit_q[i][0] <= upd_sel[i].crit_beat;
       end else if (merge_now[i] && !upd_sel[i].write) begin
         for (int unsigned slot = 0; slot < NumReadSlots; slot++) begin
           if (slot_free_first[i][slot]) begin
             slot_port_q[i][slot] <= upd_sel[i].port;
             slot_tag_q[i][slot]  <= upd_sel[i].tag;
+            slot_age_q[i][slot]  <= upd_sel[i].age;
             slot_crit_q[i][slot] <= upd_sel[i].crit_beat;
           end
         end
@@ -689,6 +708,10 @@ module hyd_mshr_file
   for (genvar i = 0; i < NumMshrs; i++) begin : gen_mshr_assert
     assert property (alloc_now[i] |-> !valid_q[i])
     else $error("hyd_mshr_file: MSHR %0d allocated twice", i);
+    assert property (alloc_now[i] && reserved_i[i] |-> upd_sel[i].token)
+    else $error("hyd_mshr_file: reserved MSHR %0d taken without its reservation", i);
+    assert property (alloc_now[i] && upd_sel[i].token |-> reserved_i[i])
+    else $error("hyd_mshr_file: MSHR %0d taken with a reservation that ended", i);
     assert property (merge_now[i] |-> valid_q[i] && matchable_q[i] && !pass_issued_q[i])
     else $error("hyd_mshr_file: merge into MSHR %0d that is not open", i);
     assert property (merge_now[i] |-> merged_q[i] < MergeCountWidth'(MaxMerged))

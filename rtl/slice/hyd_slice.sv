@@ -12,30 +12,30 @@ module hyd_slice
     parameter hyd_cfg_t Cfg = HydArrayCfg,
     parameter int unsigned SliceId = 0
 ) (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
-    input  hyd_reg_cfg_t                                               reg_cfg_i,
-    input  logic                                                       power_fail_i,
-    input  logic              [Cfg.NumReqPorts-1:0]                    req_valid_i,
-    input  hyd_line_req_t     [Cfg.NumReqPorts-1:0]                    req_i,
-    output logic              [Cfg.NumReqPorts-1:0][BanksPerSlice-1:0] credit_o,
-    output logic              [Cfg.NumReqPorts-1:0]                    rd_valid_o,
-    output hyd_rd_beat_t      [Cfg.NumReqPorts-1:0]                    rd_beat_o,
-    input  logic              [Cfg.NumReqPorts-1:0]                    rd_ready_i,
-    output logic              [Cfg.NumReqPorts-1:0]                    ack_valid_o,
-    output hyd_wr_ack_t       [Cfg.NumReqPorts-1:0]                    ack_o,
-    output logic                                                       fill_req_valid_o,
-    output hyd_fill_req_t                                              fill_req_o,
-    input  logic                                                       fill_req_ready_i,
-    input  logic                                                       fill_beat_valid_i,
-    input  hyd_fill_beat_t                                             fill_beat_i,
-    output logic                                                       wb_valid_o,
-    output hyd_wb_req_t                                                wb_o,
-    input  logic                                                       wb_ready_i,
-    input  logic                                                       wb_done_valid_i,
-    input  hyd_wb_done_t                                               wb_done_i,
-    output logic              [      NumEvents-1:0]                    event_o,
-    output hyd_slice_status_t                                          status_o
+    input logic clk_i,
+    input logic rst_ni,
+    input hyd_reg_cfg_t reg_cfg_i,
+    input logic power_fail_i,
+    input logic [Cfg.NumReqPorts-1:0] req_valid_i,
+    input hyd_line_req_t [Cfg.NumReqPorts-1:0] req_i,
+    output logic [Cfg.NumReqPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit_o,
+    output logic [Cfg.NumReqPorts-1:0] rd_valid_o,
+    output hyd_rd_beat_t [Cfg.NumReqPorts-1:0] rd_beat_o,
+    input logic [Cfg.NumReqPorts-1:0] rd_ready_i,
+    output logic [Cfg.NumReqPorts-1:0] ack_valid_o,
+    output hyd_wr_ack_t [Cfg.NumReqPorts-1:0] ack_o,
+    output logic fill_req_valid_o,
+    output hyd_fill_req_t fill_req_o,
+    input logic fill_req_ready_i,
+    input logic fill_beat_valid_i,
+    input hyd_fill_beat_t fill_beat_i,
+    output logic wb_valid_o,
+    output hyd_wb_req_t wb_o,
+    input logic wb_ready_i,
+    input logic wb_done_valid_i,
+    input hyd_wb_done_t wb_done_i,
+    output logic [NumEvents-1:0] event_o,
+    output hyd_slice_status_t status_o
 );
 
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
@@ -122,7 +122,14 @@ module hyd_slice
   logic [BanksPerSlice-1:0] alloc_intent;
   logic [BanksPerSlice-1:0] free_ok;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] free_idx;
-  logic mshr_free_any;
+  logic [NumMshrs-1:0] mshr_free;
+  logic [NumMshrs-1:0] mshr_full;
+  logic [NumMshrs-1:0] mshr_reserved;
+  logic [BanksPerSlice-1:0] token_valid;
+  logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] token_idx;
+  logic [BanksPerSlice-1:0] token_done;
+  logic [BanksPerSlice-1:0] waiter_valid;
+  logic [BanksPerSlice-1:0][AgeWidth-1:0] waiter_age;
   hyd_mshr_upd_t [BanksPerSlice-1:0] mshr_upd;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] mshr_view_idx;
   hyd_mshr_view_t [BanksPerSlice-1:0] mshr_view;
@@ -343,7 +350,9 @@ module hyd_slice
     logic [MshrIdxWidth-1:0] s1_wait_idx;
     logic s1_rd_release;
     logic s1_ack_release;
-    logic [NumPorts-1:0] bank_credit;
+    logic s1_token;
+    logic queue_busy;
+    logic [NumPorts-1:0][NumReqKinds-1:0] bank_credit;
     hyd_stage_t s2_stage;
     logic [LineMaskWidth-1:0] s2_mask;
     logic [LineDataWidth-1:0] s2_data;
@@ -378,8 +387,14 @@ module hyd_slice
         .at_cap_i(at_cap),
         .write_through_i(write_through),
         .hold_writes_i(hold_writes),
-        .mshr_free_any_i(mshr_free_any),
         .mshr_release_i(mshr_release),
+        .mshr_full_i(mshr_full),
+        .token_valid_i(token_valid[bank]),
+        .token_idx_i(token_idx[bank]),
+        .token_done_o(token_done[bank]),
+        .waiter_valid_o(waiter_valid[bank]),
+        .waiter_age_o(waiter_age[bank]),
+        .queue_busy_o(queue_busy),
         .rd_pop_i(bank_rd_pop[bank]),
         .ack_pop_i(bank_ack_pop[bank]),
         .s0_o(s0_op),
@@ -394,6 +409,7 @@ module hyd_slice
         .s1_wait_idx_i(s1_wait_idx),
         .s1_rd_release_i(s1_rd_release),
         .s1_ack_release_i(s1_ack_release),
+        .s1_token_i(s1_token),
         .idle_o(issue_idle[bank])
     );
 
@@ -422,6 +438,8 @@ module hyd_slice
         .s1_wait_idx_o(s1_wait_idx),
         .s1_rd_release_o(s1_rd_release),
         .s1_ack_release_o(s1_ack_release),
+        .s1_token_o(s1_token),
+        .queue_busy_i(queue_busy),
         .mshr_lookup_line_o(mshr_lookup_line[bank]),
         .mshr_lookup_valid_o(mshr_lookup_valid[bank]),
         .mshr_lookup_match_i(mshr_lookup_match[bank]),
@@ -514,7 +532,9 @@ module hyd_slice
       .alloc_intent_i(alloc_intent),
       .free_ok_o(free_ok),
       .free_idx_o(free_idx),
-      .free_any_o(mshr_free_any),
+      .reserved_i(mshr_reserved),
+      .free_o(mshr_free),
+      .full_o(mshr_full),
       .upd_i(mshr_upd),
       .view_idx_i(mshr_view_idx),
       .view_o(mshr_view),
@@ -542,6 +562,22 @@ module hyd_slice
       .rsp_line_o(mshr_rd_line),
       .rsp_pop_i(mshr_rd_pop),
       .idle_o(mshr_idle)
+  );
+
+  hyd_mshr_reserve #(
+      .Cfg(Cfg)
+  ) u_reserve (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .waiter_valid_i(waiter_valid),
+      .waiter_age_i(waiter_age),
+      .done_i(token_done),
+      .free_i(mshr_free),
+      .pool_intent_i(alloc_intent),
+      .pool_idx_i(free_idx),
+      .token_valid_o(token_valid),
+      .token_idx_o(token_idx),
+      .reserved_o(mshr_reserved)
   );
 
   hyd_wbb #(

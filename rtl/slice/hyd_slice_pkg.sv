@@ -8,7 +8,7 @@ package hyd_slice_pkg;
   localparam int unsigned ReadSlotWidth = 3;
   localparam int unsigned MaxMerged = 4;
   localparam int unsigned MergeCountWidth = 3;
-  localparam int unsigned SlotIdxWidth = 4;
+  localparam int unsigned SlotIdxWidth = 6;
   localparam int unsigned WbSeqWidth = 8;
   localparam int unsigned RrpvWidth = 2;
   localparam int unsigned RrpvInsert = 2;
@@ -39,13 +39,30 @@ package hyd_slice_pkg;
     logic reserved;
     logic [PortIdWidth-1:0] port;
     logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0] age;
     logic crit_beat;
     logic [PartIdWidth-1:0] part;
     logic stash;
     logic window_hit;
     logic [EventIdWidth-1:0] event_id;
     logic event_en;
+    logic queued;
+    logic token;
   } hyd_op_t;
+
+  // Read parked in a bank's wait queue, with what it waits for
+  typedef struct packed {
+    logic [LineAddrWidth-1:0] line;
+    logic [PortIdWidth-1:0] port;
+    logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0] age;
+    logic crit_beat;
+    logic [PartIdWidth-1:0] part;
+    logic stash;
+    logic window_hit;
+    logic wait_any;
+    logic [MshrIdxWidth-1:0] wait_idx;
+  } hyd_wait_entry_t;
 
   // Line state of one way
   typedef struct packed {
@@ -62,10 +79,12 @@ package hyd_slice_pkg;
     logic alloc;
     logic merge;
     logic [MshrIdxWidth-1:0] idx;
+    logic token;
     logic write;
     logic [LineAddrWidth-1:0] line;
     logic [PortIdWidth-1:0] port;
     logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0] age;
     logic crit_beat;
     logic [PartIdWidth-1:0] part;
     logic stash;
@@ -171,6 +190,7 @@ package hyd_slice_pkg;
     logic [LineAddrWidth-1:0] victim_line;
     logic [PortIdWidth-1:0] port;
     logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0] age;
     logic crit_beat;
   } hyd_stage_t;
 

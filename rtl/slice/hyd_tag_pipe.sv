@@ -32,6 +32,8 @@ module hyd_tag_pipe
     output logic            [            MshrIdxWidth-1:0] s1_wait_idx_o,
     output logic                                           s1_rd_release_o,
     output logic                                           s1_ack_release_o,
+    output logic                                           s1_token_o,
+    input  logic                                           queue_busy_i,
     output logic            [           LineAddrWidth-1:0] mshr_lookup_line_o,
     output logic                                           mshr_lookup_valid_o,
     input  logic                                           mshr_lookup_match_i,
@@ -313,6 +315,15 @@ module hyd_tag_pipe
   assign hit_dirtying = s1_is_req && s1_write && hit_any && !parity_any && !hit_state.dirty;
   assign hit_write_through = hit_dirtying && !dirty_grant_i;
 
+  // A lookup issued with a reserved MSHR allocates that one. A new read that
+  // needs an MSHR while reads wait in the queue goes in behind them, and the
+  // queue's own head is exempt.
+  logic alloc_ok;
+  logic behind_queue;
+
+  assign alloc_ok = s1_q.token || (free_ok_i && !behind_queue);
+  assign behind_queue = !s1_write && !s1_q.queued && queue_busy_i;
+
   always_comb begin
     if (parity_any) begin
       outcome = OutParity;
@@ -320,14 +331,16 @@ module hyd_tag_pipe
       outcome = (hit_write_through && !s1_q.reserved) ? OutRetry : OutHit;
     end else if (s1_mshr_match_q) begin
       outcome = can_merge ? OutMerge : OutWaitMshr;
-    end else if (free_ok_i) begin
+    end else if (alloc_ok) begin
       outcome = OutAlloc;
     end else begin
       outcome = OutWaitAny;
     end
   end
 
-  assign alloc_intent_o = s1_is_req && !s1_mshr_match_q;
+  // Only lookups that may take an MSHR from the free pool ask for one; the
+  // reservations read this from flops
+  assign alloc_intent_o = s1_is_req && !s1_mshr_match_q && !s1_q.token && !behind_queue;
   assign fill_needed = !(s1_write && s1_q.full);
 
   // Fill pass: ways of the owner, dirty decision and victim
@@ -440,17 +453,23 @@ module hyd_tag_pipe
   assign s1_wait_idx_o = s1_mshr_idx_q;
   assign s1_rd_release_o = !s1_write && !(outcome inside {OutParity, OutHit});
   assign s1_ack_release_o = s1_write && !s1_accept_o;
+  assign s1_token_o = s1_is_req && s1_q.token;
 
   // MSHR allocation and merge
   always_comb begin
     mshr_upd_o = '0;
     mshr_upd_o.alloc = s1_is_req && (outcome == OutAlloc);
     mshr_upd_o.merge = s1_is_req && (outcome == OutMerge);
-    mshr_upd_o.idx = (outcome == OutAlloc) ? free_idx_i : s1_mshr_idx_q;
+    mshr_upd_o.idx = s1_mshr_idx_q;
+    if (outcome == OutAlloc) begin
+      mshr_upd_o.idx = s1_q.token ? s1_q.mshr : free_idx_i;
+    end
+    mshr_upd_o.token = s1_q.token;
     mshr_upd_o.write = s1_write;
     mshr_upd_o.line = s1_q.line;
     mshr_upd_o.port = s1_q.port;
     mshr_upd_o.tag = s1_q.tag;
+    mshr_upd_o.age = s1_q.age;
     mshr_upd_o.crit_beat = s1_q.crit_beat;
     mshr_upd_o.part = s1_q.part;
     mshr_upd_o.stash = s1_q.stash;
@@ -504,6 +523,7 @@ module hyd_tag_pipe
     s2_next.line = s1_q.line;
     s2_next.port = s1_q.port;
     s2_next.tag = s1_q.tag;
+    s2_next.age = s1_q.age;
     s2_next.crit_beat = s1_q.crit_beat;
     s2_next.way = 4'(hit_way);
     s2_next.event_id = s1_q.event_id;
@@ -665,8 +685,13 @@ module hyd_tag_pipe
   else $error("hyd_tag_pipe: line both cached and in an MSHR");
   assert property (s1_is_req |-> $onehot0(hit_vec))
   else $error("hyd_tag_pipe: line cached in two ways");
-  assert property (mshr_upd_o.alloc |-> free_ok_i)
+  assert property (mshr_upd_o.alloc && !s1_q.token |-> free_ok_i)
   else $error("hyd_tag_pipe: allocation without a free MSHR");
+  assert property (s1_is_req && s1_q.token && !parity_any && !hit_any && !s1_mshr_match_q |->
+                   mshr_upd_o.alloc && (mshr_upd_o.idx == s1_q.mshr))
+  else $error("hyd_tag_pipe: lookup with a reserved MSHR missed without taking it");
+  assert property (s1_is_req && s1_q.queued |-> !s1_write)
+  else $error("hyd_tag_pipe: write from the wait queue");
   assert property (s1_is_fill |-> !s1_mshr_match_q)
   else $error("hyd_tag_pipe: fill pass matched an MSHR");
   assert property (s1_is_fill && install |-> !hit_any)

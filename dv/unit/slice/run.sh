@@ -51,6 +51,10 @@ runs=(
   "reduced - walk_rate 1 0"
   "reduced - cap_keep 1 0"
   "reduced - count_lag 1 0"
+  "reduced - wait_queue 1 0"
+  "reduced - full_mshr 1 0"
+  "reduced - miss_then_hit 1 0"
+  "reduced - write_burst 1 0"
   "reduced - random 1 1500"
   "reduced - random 2 1500"
   "reduced - random 3 1500"
@@ -60,6 +64,9 @@ runs=(
   "array SLICE_TB_ARRAY caps 1 0"
   "array SLICE_TB_ARRAY flush_writes 1 0"
   "array SLICE_TB_ARRAY walk_rate 1 0"
+  "array SLICE_TB_ARRAY wait_queue 1 0"
+  "array SLICE_TB_ARRAY full_mshr 1 0"
+  "edge SLICE_TB_EDGE wait_queue 1 0"
   "edge SLICE_TB_EDGE hit_latency 1 0"
   "edge SLICE_TB_EDGE random 1 400"
   "edge SLICE_TB_EDGE caps 1 0"
@@ -87,7 +94,7 @@ log=$out/verilator-build.log
 if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -f dv/unit/slice/slice_tb.f --top-module hyd_slice_tb -Mdir "$obj" > "$log" 2>&1; then
-  for run in "hit_latency 1 0" "dr1 1 0" "dr2 1 0" "dr3 1 0" "sr3 1 0" "errors 1 0" "noway 1 0" "youngest 1 0" "caps 1 0" "flush_pending 1 0" "flush_writes 1 0" "clean_inv 1 0" "clean_scope 1 0" "power_fail 1 0" "events 1 0" "stash 1 0" "watermark 1 0" "youngest_cap 1 0" "flush_hold 1 0" "walk_rate 1 0" "cap_keep 1 0" "count_lag 1 0" "random 1 1000"; do
+  for run in "hit_latency 1 0" "dr1 1 0" "dr2 1 0" "dr3 1 0" "sr3 1 0" "errors 1 0" "noway 1 0" "youngest 1 0" "caps 1 0" "flush_pending 1 0" "flush_writes 1 0" "clean_inv 1 0" "clean_scope 1 0" "power_fail 1 0" "events 1 0" "stash 1 0" "watermark 1 0" "youngest_cap 1 0" "flush_hold 1 0" "walk_rate 1 0" "cap_keep 1 0" "count_lag 1 0" "wait_queue 1 0" "full_mshr 1 0" "miss_then_hit 1 0" "write_burst 1 0" "random 1 1000"; do
     set -- $run
     test=$1 seed=$2 requests=$3
     runlog=$out/verilator-$test-$seed.log

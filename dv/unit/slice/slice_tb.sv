@@ -84,6 +84,7 @@ module hyd_slice_tb;
       for (int p = 0; p < NumPorts; p++) ports[p].step(cycle);
       if (tb_if.status.err.valid) err_seen[int'(tb_if.status.err.kind)]++;
       monitor_throttle();
+      monitor_queue();
       if (dut.copy_valid) copies++;
       for (int b = 0; b < 2; b++) begin
         hyd_slice_pkg::hyd_mshr_upd_t upd;
@@ -220,7 +221,8 @@ module hyd_slice_tb;
     $finish;
   endtask
 
-`include "slice_tb_maint.svh"
+  `include "slice_tb_maint.svh"
+  `include "slice_tb_queue.svh"
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -643,6 +645,8 @@ module hyd_slice_tb;
     merges = 0;
     waits_mshr = 0;
     waits_any = 0;
+    queue_entries = 0;
+    queue_tokens = 0;
     write_backs_waited = 0;
     running = 0;
     cycle = 0;
@@ -652,6 +656,7 @@ module hyd_slice_tb;
     memory = new(tb_if);
     for (int p = 0; p < NumPorts; p++) begin
       ports[p] = new(p, tb_if, model, Cfg.ReqBufDepth, SliceBits);
+      ports[p].max_reads = Cfg.RobEntries;
     end
     tb_if.rst_n   = 1'b0;
     tb_if.reg_cfg = '0;
@@ -704,6 +709,10 @@ module hyd_slice_tb;
       "walk_rate": test_walk_rate();
       "cap_keep": test_cap_keep();
       "count_lag": test_count_lag();
+      "wait_queue": test_wait_queue();
+      "full_mshr": test_full_mshr();
+      "miss_then_hit": test_miss_then_hit();
+      "write_burst": test_write_burst();
       default: begin
         $error("unknown test %s", test_name);
         failures++;

@@ -8,7 +8,7 @@ interface hyd_slice_tb_if (
   hyd_reg_cfg_t reg_cfg;
   logic [MaxReqPorts-1:0] req_valid;
   hyd_line_req_t [MaxReqPorts-1:0] req;
-  logic [MaxReqPorts-1:0][BanksPerSlice-1:0] credit;
+  logic [MaxReqPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit;
   logic [MaxReqPorts-1:0] rd_valid;
   hyd_rd_beat_t [MaxReqPorts-1:0] rd_beat;
   logic [MaxReqPorts-1:0] rd_ready;

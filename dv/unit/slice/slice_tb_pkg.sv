@@ -321,6 +321,7 @@ package hyd_slice_tb_pkg;
     bit got_err;
     bit done;
     int tag_value;
+    logic [AgeWidth-1:0] age_value;
     write_rec rec_ack;
     int part;
     bit stash;
@@ -344,12 +345,14 @@ package hyd_slice_tb_pkg;
     virtual hyd_slice_tb_if vif;
     flat_model model;
     int depth;
-    int credits[BanksPerSlice];
+    int credits[BanksPerSlice][NumReqKinds];
     line_op pending[$];
     line_op outstanding[int];
     int send_pct;
     int ready_pct;
     int slice_bits;
+    int max_reads;
+    int reads_out;
     int errors;
     int reads_done;
     int writes_done;
@@ -365,9 +368,13 @@ package hyd_slice_tb_pkg;
       this.model = model;
       this.depth = depth;
       this.slice_bits = slice_bits;
-      for (int b = 0; b < BanksPerSlice; b++) credits[b] = depth;
+      for (int b = 0; b < BanksPerSlice; b++) begin
+        for (int k = 0; k < NumReqKinds; k++) credits[b][k] = depth;
+      end
       send_pct = 60;
       ready_pct = 80;
+      max_reads = 64;
+      reads_out = 0;
       errors = 0;
       reads_done = 0;
       writes_done = 0;
@@ -439,6 +446,7 @@ package hyd_slice_tb_pkg;
           end else begin
             beat_op = outstanding[tag];
             if (beat.beat != beat_op.crit_beat) fail("first beat is not the requested one");
+            if (beat.age != beat_op.age_value) fail("read beat carries another request's age");
             if (beat.last) fail("first beat marked last");
             beat_op.got[beat.beat*DataWidth+:DataWidth] = beat.data;
             beat_op.got_err = beat.err;
@@ -454,6 +462,7 @@ package hyd_slice_tb_pkg;
           beat_op.got[beat.beat*DataWidth+:DataWidth] = beat.data;
           beat_first = 0;
           outstanding.delete(beat_op.tag_value);
+          reads_out--;
           finish_read(beat_op, cycle);
           last_progress = cycle;
         end
@@ -462,7 +471,8 @@ package hyd_slice_tb_pkg;
         beat_first = 0;
       end
 
-      // Send the next request when its bank has a credit and a tag is free
+      // Send the next request when its bank has a credit and a tag is free. Reads
+      // stop at the reorder buffer's size, as at a real port.
       vif.req_valid[port] = 1'b0;
       if ((pending.size() != 0) && ($urandom_range(99) < send_pct)) begin
         line_op op;
@@ -474,15 +484,19 @@ package hyd_slice_tb_pkg;
         for (int t = 0; t < 64; t++) begin
           if (!outstanding.exists(t) && (tag < 0)) tag = t;
         end
-        if ((credits[bank] > 0) && (tag >= 0)) begin
+        if ((credits[bank][op.write] > 0) && (tag >= 0) && (op.write || (reads_out < max_reads)))
+        begin
           hyd_line_req_t req;
           void'(pending.pop_front());
-          credits[bank]--;
+          credits[bank][op.write]--;
           req = '0;
           req.write = op.write;
           req.line = op.line;
           req.port = PortIdWidth'(port);
           req.tag = RobIdxWidth'(tag);
+          req.age = AgeWidth'(cycle);
+          op.age_value = AgeWidth'(cycle);
+          if (!op.write) reads_out++;
           req.crit_beat = op.crit_beat;
           req.part = PartIdWidth'(op.part);
           req.stash = op.stash || op.window;
@@ -511,8 +525,10 @@ package hyd_slice_tb_pkg;
 
       // Credits count from the next cycle, as behind the crossbar register
       for (int b = 0; b < BanksPerSlice; b++) begin
-        if (vif.credit[port][b]) credits[b]++;
-        if (credits[b] > depth) fail("credit above the buffer depth");
+        for (int k = 0; k < NumReqKinds; k++) begin
+          if (vif.credit[port][b][k]) credits[b][k]++;
+          if (credits[b][k] > depth) fail("credit above the buffer depth");
+        end
       end
     endtask
   endclass

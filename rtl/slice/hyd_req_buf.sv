@@ -1,0 +1,341 @@
+// Request buffers of one bank: read and write entries of every port
+//
+// Each port owns ReqBufDepth read entries and ReqBufDepth write entries in the
+// bank, with a credit per entry, so a write that waits never holds back a read
+// of its port. Write entries keep their line and byte mask in flops of their
+// own, because every port can deliver a write to the bank in the same cycle.
+// An entry waits only for older write entries of its port to the same line,
+// and leaves when S1 accepts it or, for a read, moves it to the wait queue.
+module hyd_req_buf
+  import hyd_pkg::*;
+  import hyd_slice_pkg::*;
+#(
+    parameter hyd_cfg_t Cfg = HydArrayCfg,
+    parameter int unsigned BankId = 0,
+    localparam int unsigned NumEntries = 2 * Cfg.NumReqPorts * Cfg.ReqBufDepth,
+    localparam int unsigned EntryIdxWidth = $clog2(NumEntries)
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic          [Cfg.NumReqPorts-1:0]                  req_valid_i,
+    input  hyd_line_req_t [Cfg.NumReqPorts-1:0]                  req_i,
+    output logic          [Cfg.NumReqPorts-1:0][NumReqKinds-1:0] credit_o,
+    output logic          [     NumEntries-1:0]                  valid_o,
+    output logic          [     NumEntries-1:0]                  arrive_o,
+    output logic          [     NumEntries-1:0]                  inflight_o,
+    output logic          [     NumEntries-1:0]                  blocked_o,
+    output logic          [     NumEntries-1:0]                  wait_any_o,
+    output logic          [     NumEntries-1:0]                  wait_mshr_o,
+    output logic          [     NumEntries-1:0]                  wb_need_o,
+    output logic          [     NumEntries-1:0]                  partial_o,
+    output logic          [     NumEntries-1:0]                  full_o,
+    output hyd_line_req_t [     NumEntries-1:0]                  view_o,
+    input  logic                                                 issue_i,
+    input  logic          [  EntryIdxWidth-1:0]                  issue_slot_i,
+    output logic          [  LineMaskWidth-1:0]                  issue_mask_o,
+    output logic          [  LineDataWidth-1:0]                  issue_data_o,
+    input  logic                                                 outcome_valid_i,
+    input  logic          [  EntryIdxWidth-1:0]                  outcome_slot_i,
+    input  logic                                                 outcome_free_i,
+    input  logic                                                 outcome_wait_any_i,
+    input  logic                                                 outcome_wait_mshr_i,
+    input  logic                                                 outcome_retry_i,
+    input  logic          [   MshrIdxWidth-1:0]                  outcome_wait_idx_i,
+    input  logic          [   Cfg.NumMshrs-1:0]                  mshr_release_i,
+    output logic                                                 idle_o
+);
+
+  localparam int unsigned NumPorts = Cfg.NumReqPorts;
+  localparam int unsigned Depth = Cfg.ReqBufDepth;
+  localparam int unsigned DepthBits = $clog2(Depth);
+  localparam int unsigned PerKind = NumPorts * Depth;
+  localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
+
+  typedef struct packed {
+    logic write;
+    logic [LineAddrWidth-1:0] line;
+    logic [PortIdWidth-1:0] port;
+    logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0] age;
+    logic crit_beat;
+    logic [PartIdWidth-1:0] part;
+    logic stash;
+    logic window_hit;
+    logic [EventIdWidth-1:0] event_id;
+    logic event_en;
+  } info_t;
+
+  function automatic int unsigned entry_index(int unsigned kind, int unsigned port, int unsigned k);
+    return kind * PerKind + port * Depth + k;
+  endfunction
+
+  function automatic logic line_bank(logic [LineAddrWidth-1:0] line);
+    return line[SliceBits];
+  endfunction
+
+  // Some 64-bit word is neither untouched nor fully written
+  function automatic logic mask_partial(logic [LineMaskWidth-1:0] mask);
+    logic partial;
+    partial = 1'b0;
+    for (int unsigned word = 0; word < WordsPerLine; word++) begin
+      if ((mask[word*8+:8] != 8'h00) && (mask[word*8+:8] != 8'hff)) begin
+        partial = 1'b1;
+      end
+    end
+    return partial;
+  endfunction
+
+  info_t info_q[NumEntries];
+  logic [LineMaskWidth-1:0] mask_q[PerKind];
+  logic [LineDataWidth-1:0] data_q[PerKind];
+  logic [NumEntries-1:0] valid_q;
+  logic [NumEntries-1:0] inflight_q;
+  logic [NumEntries-1:0] partial_q;
+  logic [NumEntries-1:0] full_q;
+  logic [NumEntries-1:0] wait_any_q;
+  logic [NumEntries-1:0] wait_mshr_q;
+  logic [NumEntries-1:0] wb_need_q;
+  logic [NumEntries-1:0][MshrIdxWidth-1:0] wait_idx_q;
+  logic [NumEntries-1:0][Depth-1:0] dep_q;
+  logic [Cfg.NumMshrs-1:0] release_q;
+  logic [Cfg.NumMshrs-1:0] release_q2;
+
+  logic [NumPorts-1:0] arrive_port;
+  logic [NumPorts-1:0] arrive_kind;
+  logic [NumPorts-1:0][DepthBits-1:0] arrive_slot;
+  logic [NumPorts-1:0] arrive_has_slot;
+  logic [NumEntries-1:0] arrive;
+  logic [NumEntries-1:0] freeing;
+  logic [NumPorts-1:0][Depth-1:0] dep_new;
+
+  // Arrivals take the first free entry of their port and kind
+  always_comb begin
+    arrive = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      arrive_port[port] = req_valid_i[port] && (line_bank(req_i[port].line) == BankId[0]);
+      arrive_kind[port] = req_i[port].write;
+      arrive_slot[port] = '0;
+      arrive_has_slot[port] = 1'b0;
+      for (int k = Depth - 1; k >= 0; k--) begin
+        if (!valid_q[entry_index(int'(arrive_kind[port]), port, k)]) begin
+          arrive_slot[port] = DepthBits'(k);
+          arrive_has_slot[port] = 1'b1;
+        end
+      end
+      if (arrive_port[port] && arrive_has_slot[port]) begin
+        arrive[entry_index(int'(arrive_kind[port]), port, int'(arrive_slot[port]))] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    freeing = '0;
+    if (outcome_valid_i && outcome_free_i) begin
+      freeing[outcome_slot_i] = 1'b1;
+    end
+  end
+
+  // Older write entries of the same port to the same line
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      dep_new[port] = '0;
+      for (int unsigned k = 0; k < Depth; k++) begin
+        if (valid_q[PerKind+port*Depth+k] && !freeing[PerKind+port*Depth+k] &&
+            (info_q[PerKind+port*Depth+k].line == req_i[port].line)) begin
+          dep_new[port][k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Entry views: the stored request, or the one arriving now. An arrival may
+  // issue at once only while its port has no write entry in the bank, which
+  // keeps the same-line compare off the issue path.
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      automatic int unsigned port = (i % PerKind) / Depth;
+      automatic logic [Depth-1:0] port_writes;
+      port_writes = valid_q[entry_index(KindWrite, port, 0)+:Depth];
+      view_o[i]   = '0;
+      if (valid_q[i]) begin
+        view_o[i].write = info_q[i].write;
+        view_o[i].line = info_q[i].line;
+        view_o[i].port = info_q[i].port;
+        view_o[i].tag = info_q[i].tag;
+        view_o[i].age = info_q[i].age;
+        view_o[i].crit_beat = info_q[i].crit_beat;
+        view_o[i].part = info_q[i].part;
+        view_o[i].stash = info_q[i].stash;
+        view_o[i].window_hit = info_q[i].window_hit;
+        view_o[i].event_id = info_q[i].event_id;
+        view_o[i].event_en = info_q[i].event_en;
+        partial_o[i] = partial_q[i];
+        full_o[i] = full_q[i];
+        blocked_o[i] = |dep_q[i];
+      end else begin
+        view_o[i] = req_i[port];
+        view_o[i].mask = '0;
+        view_o[i].data = '0;
+        partial_o[i] = mask_partial(req_i[port].mask);
+        full_o[i] = &req_i[port].mask;
+        blocked_o[i] = port_writes != '0;
+      end
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign arrive_o = arrive;
+  assign inflight_o = inflight_q;
+  assign wait_any_o = wait_any_q;
+  assign wait_mshr_o = wait_mshr_q;
+  assign wb_need_o = wb_need_q;
+
+  // Line and mask of the issued write, stored or arriving
+  always_comb begin
+    automatic int unsigned store = (int'(issue_slot_i) - PerKind) % PerKind;
+    automatic int unsigned port = store / Depth;
+    issue_mask_o = '0;
+    issue_data_o = '0;
+    if ((int'(issue_slot_i) >= PerKind) && (int'(issue_slot_i) < NumEntries)) begin
+      if (valid_q[issue_slot_i]) begin
+        issue_mask_o = mask_q[store];
+        issue_data_o = data_q[store];
+      end else begin
+        issue_mask_o = req_i[port].mask;
+        issue_data_o = req_i[port].data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q  <= '0;
+      release_q2 <= '0;
+    end else begin
+      release_q  <= mshr_release_i;
+      release_q2 <= release_q;
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      inflight_q <= '0;
+      partial_q <= '0;
+      full_q <= '0;
+      wait_any_q <= '0;
+      wait_mshr_q <= '0;
+      wait_idx_q <= '0;
+      wb_need_q <= '0;
+      dep_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumEntries; i++) begin
+        automatic int unsigned port = (i % PerKind) / Depth;
+        if (wait_mshr_q[i] && mshr_release_i[wait_idx_q[i]]) begin
+          wait_mshr_q[i] <= 1'b0;
+        end
+        if (arrive[i]) begin
+          valid_q[i] <= 1'b1;
+          partial_q[i] <= mask_partial(req_i[port].mask);
+          full_q[i] <= &req_i[port].mask;
+          dep_q[i] <= dep_new[port];
+          wait_any_q[i] <= 1'b0;
+          wait_mshr_q[i] <= 1'b0;
+          wb_need_q[i] <= 1'b0;
+        end
+        for (int unsigned k = 0; k < Depth; k++) begin
+          if (freeing[entry_index(KindWrite, port, k)]) begin
+            dep_q[i][k] <= 1'b0;
+          end
+        end
+      end
+      if (issue_i) begin
+        inflight_q[issue_slot_i] <= 1'b1;
+      end
+      if (outcome_valid_i) begin
+        inflight_q[outcome_slot_i] <= 1'b0;
+        if (outcome_free_i) begin
+          valid_q[outcome_slot_i] <= 1'b0;
+          wait_any_q[outcome_slot_i] <= 1'b0;
+          wait_mshr_q[outcome_slot_i] <= 1'b0;
+        end else begin
+          // A release seen since the lookup means the MSHR already moved on
+          wait_any_q[outcome_slot_i] <= outcome_wait_any_i;
+          wait_mshr_q[outcome_slot_i] <= outcome_wait_mshr_i &&
+              !mshr_release_i[outcome_wait_idx_i] && !release_q[outcome_wait_idx_i] &&
+              !release_q2[outcome_wait_idx_i];
+          wait_idx_q[outcome_slot_i] <= outcome_wait_idx_i;
+          if (outcome_retry_i) begin
+            wb_need_q[outcome_slot_i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Stored requests; write data in the per-port store
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      if (arrive[i]) begin
+        info_q[i] <= '{
+            write: req_i[(i%PerKind)/Depth].write,
+            line: req_i[(i%PerKind)/Depth].line,
+            port: req_i[(i%PerKind)/Depth].port,
+            tag: req_i[(i%PerKind)/Depth].tag,
+            age: req_i[(i%PerKind)/Depth].age,
+            crit_beat: req_i[(i%PerKind)/Depth].crit_beat,
+            part: req_i[(i%PerKind)/Depth].part,
+            stash: req_i[(i%PerKind)/Depth].stash,
+            window_hit: req_i[(i%PerKind)/Depth].window_hit,
+            event_id: req_i[(i%PerKind)/Depth].event_id,
+            event_en: req_i[(i%PerKind)/Depth].event_en
+        };
+      end
+    end
+    for (int unsigned store = 0; store < PerKind; store++) begin
+      if (arrive[PerKind+store]) begin
+        mask_q[store] <= req_i[store/Depth].mask;
+        data_q[store] <= req_i[store/Depth].data;
+      end
+    end
+  end
+
+  // A credit returns as its entry frees
+  always_comb begin
+    credit_o = '0;
+    if (outcome_valid_i && outcome_free_i) begin
+      credit_o[(int'(outcome_slot_i)%PerKind)/Depth][int'(outcome_slot_i)/PerKind] = 1'b1;
+    end
+  end
+
+  assign idle_o = valid_q == '0;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_port_assert
+    assert property (arrive_port[port] |-> arrive_has_slot[port])
+    else $error("hyd_req_buf: request without a free entry of its kind on port %0d", port);
+    assert property (arrive_port[port] |-> req_i[port].port == PortIdWidth'(port))
+    else $error("hyd_req_buf: request port field differs from its port");
+  end
+
+  for (genvar i = 0; i < NumEntries; i++) begin : gen_entry_assert
+    assert property (valid_q[i] |-> info_q[i].write == (i >= PerKind))
+    else $error("hyd_req_buf: entry %0d holds a request of the other kind", i);
+    assert property (issue_i && (int'(issue_slot_i) == i) |-> !inflight_q[i] && !blocked_o[i])
+    else $error("hyd_req_buf: entry %0d issued while in flight or blocked", i);
+    assert property (outcome_valid_i && (int'(outcome_slot_i) == i) |-> valid_q[i] && inflight_q[i])
+    else $error("hyd_req_buf: S1 outcome for entry %0d not in flight", i);
+  end
+
+  assert property (outcome_valid_i && outcome_free_i |-> !(arrive[outcome_slot_i]))
+  else $error("hyd_req_buf: entry refilled in the cycle it frees");
+  assert property ((Depth & (Depth - 1)) == 0)
+  else $error("hyd_req_buf: ReqBufDepth must be a power of two");
+`endif
+
+endmodule
