@@ -110,9 +110,11 @@ module hyd_slice_rsp
           end
         end
       end
+      // Stamps more than half the count range apart have no order, so without
+      // an oldest head the lowest-numbered queue goes
       pick = '0;
       for (int candidate = NumSources - 1; candidate >= 0; candidate--) begin
-        if (oldest[candidate]) begin
+        if ((|oldest) ? oldest[candidate] : !empty[candidate]) begin
           pick = SourceBits'(candidate);
         end
       end

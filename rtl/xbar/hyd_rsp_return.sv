@@ -37,6 +37,7 @@ module hyd_rsp_return #(
   logic [NumPorts-1:0][NumSlices-1:0] urgent;
   logic [NumPorts-1:0][NumSlices-1:0] oldest;
   logic [NumPorts-1:0][NumSlices-1:0] first_urgent;
+  logic [NumPorts-1:0][NumSlices-1:0] first_oldest;
   logic [NumPorts-1:0][NumSlices-1:0] pick;
   logic [NumPorts-1:0][NumSlices-1:0] grant;
   logic [NumPorts-1:0] accepted;
@@ -73,18 +74,25 @@ module hyd_rsp_return #(
       end
     end
 
-    // Lowest-numbered line past the wait limit
+    // Lowest-numbered line past the wait limit, and lowest-numbered oldest line.
+    // Stamps more than half the count range apart have no order, so without an
+    // oldest line the lowest-numbered offer goes.
     always_comb begin
       first_urgent[port] = '0;
+      first_oldest[port] = '0;
       for (int slice = NumSlices - 1; slice >= 0; slice--) begin
         if (urgent[port][slice]) begin
           first_urgent[port] = '0;
           first_urgent[port][slice] = 1'b1;
         end
+        if ((|oldest[port]) ? oldest[port][slice] : request[port][slice]) begin
+          first_oldest[port] = '0;
+          first_oldest[port][slice] = 1'b1;
+        end
       end
     end
 
-    assign pick[port] = (|urgent[port]) ? first_urgent[port] : oldest[port];
+    assign pick[port] = (|urgent[port]) ? first_urgent[port] : first_oldest[port];
 
     // A started line keeps its slice for the second beat
     assign grant[port] = locked_q[port] ? locked_slice_q[port] : pick[port];
