@@ -120,8 +120,9 @@ the units beside the request path.
        gathers the idle signal.
    * - ``hyd_port``
      - ``rtl/port/hyd_port.sv``
-     - Requester port. Keeps a credit counter per slice bank and sends one
-       line request per cycle, reads and writes taking turns.
+     - Requester port. Keeps read and write credit counters per slice bank,
+       stamps requests with the age count and sends one line request per
+       cycle, the older side first.
    * - ``hyd_port_ar``
      - ``rtl/port/hyd_port_ar.sv``
      - AR register and read splitter. Cuts one line piece per cycle, takes
@@ -131,6 +132,10 @@ the units beside the request path.
      - ``rtl/port/hyd_port_window.sv``
      - Matches a real line address against the 32 windows and picks the
        partition, stash flag and event.
+   * - ``hyd_port_park``
+     - ``rtl/port/hyd_port_park.sv``
+     - Same-ID reads of one line. Tails of every ARID and line, parked reads
+       and the offer of released ones.
    * - ``hyd_port_wr``
      - ``rtl/port/hyd_port_wr.sv``
      - AW register and W collector. Merges the beats of each line piece into
@@ -195,14 +200,15 @@ the units beside the request path.
      - Queues of R and B error events toward the registers.
    * - ``hyd_slice_rsp``
      - ``rtl/slice/hyd_slice_rsp.sv``
-     - Read response and write acknowledge queues of a slice.
+     - Read response and write acknowledge queues of a slice, the oldest
+       line first.
    * - ``hyd_rsp_return``
      - ``rtl/xbar/hyd_rsp_return.sv``
-     - Response return. One read beat per port and cycle, acknowledges on
-       one lane per slice.
+     - Response return. One read beat per port and cycle, the oldest offered
+       line first, acknowledges on one lane per slice.
    * - ``hyd_port_rob``
      - ``rtl/port/hyd_port_rob.sv``
-     - Reorder buffer and R channel.
+     - Reorder buffer and R channel, the oldest ready entry first.
    * - ``hyd_port_bresp``
      - ``rtl/port/hyd_port_bresp.sv``
      - Write tracking entries and the B channel.
@@ -303,11 +309,18 @@ The AR register doubles as the state of the read splitter. Each cycle the
 splitter cuts the next line piece off the burst, takes a free reorder entry
 for it, hashes the line, matches the windows and writes the request into one
 of eight slots (four in the edge build), one per slice bank. The oldest slot
-whose bank has a credit is offered to the port output, so a piece waiting for
-a full request buffer holds up only later pieces to that same buffer. Accepted
+whose bank has a read credit is offered to the port output, so a piece waiting
+for a full request buffer holds up only later pieces to that same buffer. Accepted
 ARs wait in a two-entry queue, so ARREADY comes from the queue's count alone.
 An AR that finds the queue empty and the splitter free goes straight into the
 splitter, which keeps the idle path at two cycles.
+
+Each AR and AW is stamped with the port's age count in its handshake cycle,
+and every line request of the burst carries the stamp. The count is 12 bits
+wide, starts at zero after reset and steps every cycle, so it is the same in
+every port and stamps of different ports can be compared. Two stamps compare
+correctly while they are less than 2,048 cycles apart, which no request in
+flight comes near.
 
 A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
@@ -317,13 +330,51 @@ Every read line piece owns a reorder entry from its request until its beats
 have left on R and both beats of its line have arrived. Line data goes into a
 1R1W RAM of two beats per entry. Flops hold the description of each piece,
 its arrival and error bits and a link to the next entry with the same ARID.
-An entry becomes ready when its first needed beat has arrived and its same-ID
-predecessor has drained. Ready entries wait in a queue in the order they
-became ready, and one engine streams the head entry to its end, so the beats
-of one piece are never split. A beat for the started entry bypasses the RAM
-in the cycle it arrives, and at a hand-over the first beat of the next head is
-read ahead, so R does not idle between pieces. R leaves from a four-beat
-queue.
+An entry is ready when its first needed beat has arrived and its same-ID
+predecessor has drained. At each line boundary the engine starts the oldest
+ready entry and streams it to its end, so the beats of one piece are never
+split, and a line that hit is never passed by younger lines that became ready
+before it. Entries are allocated in AR order, so an age matrix with one bit
+per pair of entries, written at allocation, names the oldest ready entry
+without comparing stamps. When no entry is ready, an entry that becomes ready
+in the cycle the engine frees starts at once. A beat for the started entry
+bypasses the RAM in the cycle it arrives, and at a hand-over the first beat of
+the next entry is read ahead, so R does not idle between pieces. R leaves from
+a four-beat queue.
+
+Same-ID reads of one line
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slice may serve two reads of one line out of order, because a read that
+finds no MSHR leaves for the wait queue while a later read of the line can hit
+once the line is filled. Reads with one ARID must return data in AR order, so
+the port keeps such reads in order itself. A read whose ARID has an older read
+outstanding to the same line is parked in its reorder entry and sent to its
+slice only once the first beat of that older read has arrived, which is when
+the slice has served it. Pieces of one burst never wait for each other.
+
+For every reorder entry the port keeps the hashed line and a tail bit, which
+marks the youngest read of its ARID and line. The splitter compares its piece
+with the tails in the same cycle as the window match, so the check adds no
+cycle to a hit. The entry of the piece sent in the cycle before is already
+written when the next piece compares, and a first beat that arrives in the
+compare cycle counts as arrived, so a read never parks on a read that has
+just been served. A match makes the new read the tail, and the read parks if
+the old tail has no beat yet. Parked reads of one line thus form a chain in AR
+order, each released by the first beat of the one before. A WRAP piece that
+comes back to the first line of its burst takes over the wait of the first
+piece instead of waiting for it.
+
+A released read waits in an offer register, filled round robin from the
+released entries, and takes the slot of its slice bank ahead of the
+splitter's next piece. A parked read holds only its reorder entry, so it never
+stops the reads behind it. It is outside the hit-wait bound of the
+specification, because its ARID has an older read outstanding.
+
+For example, ARID 3 reads line A, which misses, then line A again, then line
+B. The second read of A parks on the first, the read of B goes to its slice
+at once, and the second read of A leaves when the first beat of the miss
+arrives. R returns the three in AR order.
 
 Writes
 ~~~~~~
@@ -335,8 +386,9 @@ the line as a write request when the burst leaves the line or ends. The window
 match runs on the collector's line address in parallel with the merge.
 Accepted AWs wait in a two-entry queue, and finished lines in a two-entry
 write request queue, so AWREADY and WREADY come from queue counts. A write
-waiting for a credit stalls W once the request queue is full, but not the
-read side. The tracking entry hears of an issued line one cycle later, and B
+waiting for a write credit stalls W once the request queue is full, but never
+the read side, because reads and writes have credits of their own. The
+tracking entry hears of an issued line one cycle later, and B
 leaves from a two-entry queue.
 
 Slice acknowledges arrive on one lane per slice, several in a cycle, and
@@ -347,23 +399,34 @@ predecessor has answered, so B keeps AW order per AWID.
 Line requests
 ~~~~~~~~~~~~~
 
-The port output takes one line request per cycle from the read slots or the
-write register by age-bounded round robin, and only with a credit for the
-target slice bank. Each credit counter starts at the request buffer depth of
-four. The round-robin arbiter used here and in most other places takes any
-requester that has waited 16 cycles ahead of the rotation.
+The port output takes one line request per cycle, from the read slots or the
+write request queue. Each bank of a slice holds four read entries and four
+write entries for every port, and the port keeps a credit counter for each
+slice, bank and kind, starting at four. A request goes only with a credit of
+its own kind, so a side that waits for credits never holds up the other. When
+both sides offer a request, the older stamp goes first, and equal stamps (an
+AR and an AW accepted in one cycle) take turns.
 
 Request crossbar and response return
 ------------------------------------
 
 The crossbar registers each port's line request once and hands it to the
 slice named by the low bits of the hashed line. A port sends only with a
-credit, so the crossbar never stalls. A credit returns through one register
-when S1 accepts the request and frees its buffer entry.
+credit, so the crossbar never stalls. A credit returns through one register,
+with its bank and kind, when the bank frees the entry.
 
-The response return gives each port one read beat per cycle from one slice by
-age-bounded round robin, and a granted slice keeps the grant for its second
-beat, so both beats of a line leave back to back. Beats and acknowledges
+The response return gives each port one read beat per cycle from one slice.
+Among the slices that offer the port a line, the one whose line has the
+oldest stamp goes first, and it keeps the grant for its second beat, so both
+beats of a line leave back to back. Equal stamps come from one burst and go by
+slice number. At most 63 lines of a port can be older than a waiting line
+(one per other reorder entry), so a line waits here at most 127 cycles. The
+return also counts how long each offered line has waited, and a line that has
+waited 128 cycles (twice the reorder entries) goes first whatever the stamps,
+the lowest slice number first. With stamps from the ports this never happens,
+but it keeps the unit starvation-free for any stamps, which the formal proof
+needs. Stamps more than half the count range apart have no order, and then
+the lowest-numbered offer goes. Beats and acknowledges
 reach the ports through one register. Acknowledges use one lane per slice and
 are never back-pressured. Read beats never wait for space at the port,
 because the reorder entry was reserved before the request left.
@@ -632,8 +695,9 @@ a request issues. S1 gives it back when the request waits or passes to an
 MSHR, and otherwise it returns when the line or acknowledge leaves, so S4
 never stalls. The MSHR file sends a response only with space in
 its queue. A line leaves as two beats in consecutive cycles, the requested
-beat first, and the next line is picked by round robin over the port's three
-read queues. Acknowledges leave one per cycle, the banks taking turns.
+beat first, and the next line is the oldest of the heads of the port's three
+read queues, equal stamps going to bank 0, then bank 1, then the MSHR queue.
+Acknowledges leave one per cycle, the banks taking turns.
 
 Walkers
 ~~~~~~~
@@ -909,8 +973,8 @@ that edge.
      - Step
    * - 1
      - port
-     - Split, hash, window match and reorder entry, into the slot of the
-       slice bank.
+     - Split, hash, window match, same-ID check and reorder entry, into the
+       slot of the slice bank.
    * - 2
      - crossbar
      - Request register.
