@@ -150,8 +150,15 @@ the units beside the request path.
        counters and events. Its types are in ``hyd_slice_pkg``.
    * - ``hyd_bank_issue``
      - ``rtl/slice/hyd_bank_issue.sv``
-     - Request buffers and issue stage of one bank, with the set hazard, RAM
-       reservations and response credits.
+     - Issue stage of one bank. Age matrix, set hazard, RAM reservations,
+       response credits and the bank's oldest MSHR waiter.
+   * - ``hyd_req_buf``
+     - ``rtl/slice/hyd_req_buf.sv``
+     - Read and write entries of every port in one bank, the write data
+       store and the credits.
+   * - ``hyd_wait_queue``
+     - ``rtl/slice/hyd_wait_queue.sv``
+     - Read wait queue of one bank.
    * - ``hyd_tag_pipe``
      - ``rtl/slice/hyd_tag_pipe.sv``
      - S0 and S1 of one bank. Tag and state read, CAM lookups, parity,
@@ -181,6 +188,9 @@ the units beside the request path.
      - ``rtl/slice/hyd_mshr_file.sv``
      - 32 MSHRs. CAM, allocation and merge, fill reads, copies from the
        write-back buffer, fill passes and responses from the line buffers.
+   * - ``hyd_mshr_reserve``
+     - ``rtl/slice/hyd_mshr_reserve.sv``
+     - Reservation of free MSHRs for the oldest waiter of each bank.
    * - ``hyd_mshr_line_buf``
      - ``rtl/slice/hyd_mshr_line_buf.sv``
      - Line-buffer RAMs of the MSHRs.
@@ -443,26 +453,41 @@ data array and pipeline, so a slice can start one operation per bank per
 cycle. The banks share the MSHR file, the write-back buffer, the partition
 counters, the maintenance controller and the response queues.
 
-Each requester port owns four request-buffer entries in each bank. A request
-takes the first free entry of its port and stays there until S1 accepts it.
-A request that S1 sends back keeps its entry and tries again later. An entry
-also records the older entries of its port that target the same line, and
-waits for them.
+Each requester port owns four read entries and four write entries in each
+bank, with a credit for each, so a write that waits never takes the place of a
+read of its port. A write entry keeps its line data and byte mask in flops of
+its port, because all ports can deliver a write to one bank in the same cycle.
+Read entries hold no data. A request stays in its entry until S1 accepts it,
+or for a read, until S1 moves it into the bank's wait queue, and the credit
+returns then. An entry records the older write entries of its port that
+target the same line and waits for them. Nothing else orders the requests of
+one port, because the port itself keeps same-ID reads of one line in order.
 
 Each cycle the issue stage picks one operation among the buffer entries, the
-fill pass offered by the MSHR file and the walker, by age-bounded round
-robin. A request that arrives while its port has no entry in the bank can
-issue in the cycle it arrives, which the 10-cycle hit needs. Otherwise it
-waits one cycle for its same-line check. The S1 outcome reaches the entries
-and the credits one cycle after S1, so a request that S1 sends back is
-eligible again a cycle later, and the partition counts take a decision one
-cycle after S1 as well. Both keep the S1 decision off the next issue's path
-to the tag RAM address. A candidate is held back, and others may go, when:
+head of the wait queue, the fill pass offered by the MSHR file and the
+walker. A fill pass goes first. Among requests the oldest eligible one goes
+next, by the age stamp the port took at its AR or AW handshake. We keep the
+order in an age matrix with one bit per pair of slots (32 entries and the
+queue head per bank), set when a request lands in its slot by comparing its
+stamp with the stamps held, so issue never compares stamps. A request that
+arrives while its port has no write entry in the bank can issue in the cycle
+it arrives, which the 10-cycle hit needs, and counts as younger than every
+stored request. The walker issues in its guaranteed slots, after 16 cycles of
+waiting, or when nothing else is eligible. The S1 outcome reaches the entries
+and the credits one cycle after S1, so a write that S1 sends back is eligible
+again a cycle later, and the partition counts take a decision one cycle after
+S1 as well. Both keep the S1 decision off the next issue's path to the tag
+RAM address. A candidate is held back, and others may go, when:
 
 - its set has an operation in S1 to S4 that has not yet made its last array
   write (see the table below),
-- it is a buffer entry behind an older entry of its port to the same line,
-- it waits for a particular MSHR to free, or for any MSHR while none is free,
+- it is a buffer entry behind an older write entry of its port to the same
+  line,
+- it is a write that waits for a particular MSHR to free,
+- it waits for any MSHR and is not the bank's oldest such waiter holding the
+  bank's reserved MSHR (see the wait queue),
+- it is the queue head and the MSHR whose merge slots it waits for is still
+  full,
 - a RAM it needs is taken in that cycle by an operation already in flight,
 - its port has no response or acknowledge space,
 - it may put a line into the write-back buffer and no entry can be reserved,
@@ -531,6 +556,53 @@ flush. The walker also gets one issue cycle in four while an operation runs
 or while a partition with dirty lines is at its cap, and after a power
 failure it ranks directly below fill passes.
 
+Wait queue
+~~~~~~~~~~
+
+Each bank has a read wait queue. A read that S1 can't give an MSHR or a merge
+slot enters it and frees its read entry, so misses waiting for MSHRs never
+fill a port's read entries and a later hit of the same port gets in. While
+the queue holds a read, every new read of the bank that needs a new MSHR
+enters it too, so reads take MSHRs in arrival order. The queue's own head is
+exempt from this when it issues again. A read that hits or merges into an
+MSHR with room goes ahead as usual.
+
+The queue is a FIFO in a 1R1W RAM with a prefetched next entry and a head
+register. It has one entry for every read the ports can have outstanding,
+requester ports times reorder entries (256 in the array build and 192 in the
+edge build), so it never fills and nothing waits for room in it. The head is
+an issue candidate like a buffer entry and leaves when S1 accepts it. A head
+that S1 turns away again goes back to the tail. Each queue entry records what
+it waits for:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Waits for
+     - The head may issue when
+     - Otherwise
+   * - any MSHR
+     - its bank holds a reserved MSHR and the head is the bank's oldest
+       waiter
+     - it stays at the head
+   * - merge slot of MSHR m
+     - m has stopped matching lookups or freed
+     - it goes back to the tail, if other reads wait behind it
+
+A freed MSHR is reserved for exactly one waiter, so no lookup is lost to a
+race for it. The waiters of a bank are its queue head and its write entries
+that wait for any MSHR. Each bank reports the stamp of its oldest waiter
+through a register, and ``hyd_mshr_reserve`` gives each bank with a waiter
+one free MSHR, or when only one is free, the bank with the older waiter. The
+bank issues its oldest waiter once with that MSHR's index, and S1 allocates
+exactly that MSHR if the line still misses. The reservation ends when that
+lookup is settled, whatever its outcome, or when the bank has no waiter left.
+Reserved MSHRs are kept out of the free pool that other misses allocate from,
+and a reservation never takes an MSHR that S1 may allocate in the same cycle.
+Writes held by a FLUSH_ALL do not count as waiters.
+
+A bank with reads in its queue is not idle for the bank map drain.
+
 Tag pipeline
 ~~~~~~~~~~~~
 
@@ -561,7 +633,8 @@ settled once.
      - Merged. A write's bytes go into the MSHR line buffer, and the write
        is acknowledged.
    * - matches an MSHR that can't take it
-     - Waits in its buffer until that MSHR frees.
+     - A read enters the wait queue. A write waits in its buffer until that
+       MSHR frees.
    * - miss with an MSHR free
      - Allocated. Reads and partial writes need a fill, and a full-line
        write needs none. A write is acknowledged.
@@ -569,13 +642,18 @@ settled once.
      - Allocated. The fill is copied from the youngest matching entry if its
        byte mask is full, and otherwise waits for that entry's B and then
        reads memory.
+   * - miss of a new read while the wait queue holds a read
+     - Enters the wait queue behind them.
+   * - miss of a lookup issued with a reserved MSHR
+     - Allocated in the reserved MSHR.
    * - miss with no MSHR free
-     - Waits in its buffer until any MSHR frees.
+     - A read enters the wait queue. A write waits in its buffer until it
+       gets a reserved MSHR.
 
 An MSHR can't take a write while it holds reads, because those reads must see
 the line as it was before the write. It takes at most four merged requests
-besides the primary one. With one MSHR left and both banks allocating, the
-banks take turns. Lookups compare all 16 ways whatever the partition, so one
+besides the primary one. With one unreserved MSHR left and both banks
+allocating, the banks take turns. Lookups compare all 16 ways whatever the partition, so one
 address is never cached twice. A write hit on a clean line asks the partition
 counters for a dirty grant in S1, and a fill pass with written bytes does the
 same.
@@ -638,8 +716,8 @@ MSHR file
 ~~~~~~~~~
 
 A slice has 32 MSHRs. Flops hold the line address of each (for the CAM), the
-owner, stash and window flags, up to five read slots (port, reorder tag and
-requested beat), the fill state, the written-byte mask and a poison bit per
+owner, stash and window flags, up to five read slots (port, reorder tag, age
+stamp and requested beat), the fill state, the written-byte mask and a poison bit per
 word. The line data sits in three 1R1W RAMs of 32 lines. Each bank writes the
 bytes of its requests into a written-byte RAM of its own, because both banks
 can merge in the same cycle. Fill beats and copies from the write-back buffer
@@ -915,6 +993,11 @@ wrapper. The simulation models of the macros are the project's own, and
      - 128 beats x 256 bits
      - 1R1W
      - 4 fakeregfile_128x64
+   * - read wait queue
+     - bank
+     - 256 x 67 bits (192 in the edge build)
+     - 1R1W
+     - 4 fakeregfile_128x64
 
 In the reduced build the data array takes 16 fakeram7_128x64 per bank and the
 reorder buffer 6 fakeregfile_32x46. Its tag, state, MSHR and write-back arrays
@@ -930,10 +1013,11 @@ RAM with one read port and a cycle of latency can't serve.
      - Size
      - Why flops
    * - request buffers
-     - four entries per port and bank, each a line request with 512 data
-       bits and a 64-bit mask
+     - four read and four write entries per port and bank, the write entries
+       with 512 data bits and a 64-bit mask
      - Issue looks at every entry each cycle and moves the chosen one, or a
-       request arriving in that cycle, into S0.
+       request arriving in that cycle, into S0, and every port can write
+       one entry of a bank in the same cycle.
    * - MSHR written-byte masks and poison bits
      - 32 x 64 and 32 x 8 bits per slice
      - Every fill beat, line read and S1 view needs them in the same cycle.
@@ -1042,12 +1126,14 @@ fill passes and walker visits. A read, a full-word write and a walker visit
 use the data array once, and a partial write or a fill with a dirty victim
 twice. Each bank's pipeline, tag RAM and data array stay well under one
 operation per cycle up to a miss rate of about 60%, where the memory port's R
-channel saturates. A hit can wait in the port slot for a credit of its
-bank, in its request buffer behind misses of its port, at issue, for response
-space, at the response return and in the reorder buffer's ready queue. The
-age bound of 16 cycles on each arbiter keeps each of these waits short, and a
-request buffer that fills with misses waiting for MSHRs delays only its own
-port.
+channel saturates. Inside the slice a hit queues only behind older work. A
+read that finds no MSHR leaves its read entry for the wait queue, a write
+that waits holds only a write entry, and the issue stage serves the oldest
+request first, so the credits of a port never run out behind its misses.
+With every MSHR busy, each freed MSHR is looked up again exactly once, and a
+bank sees about 0.4 first lookups, 0.11 fill passes (32 MSHRs over a
+150-cycle memory, shared by two banks), 0.11 repeated lookups and at most
+0.25 walker slots per cycle.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its
