@@ -1,4 +1,4 @@
-// Response return properties: whole lines, every beat once, bounded wait
+// Response return properties: whole lines, every beat once, oldest first, bounded wait
 module hyd_rsp_return_prop #(
     parameter int unsigned NumReqPorts = hyd_pkg::HydReducedCfg.NumReqPorts,
     parameter hyd_pkg::hyd_cfg_t Cfg = '{
@@ -29,8 +29,11 @@ module hyd_rsp_return_prop #(
   localparam int unsigned Slices = Cfg.NumSlices;
   localparam int unsigned SliceIdxWidth = (Slices > 1) ? $clog2(Slices) : 1;
 
-  // A slice waits for at most one line, two beats, from every other slice
-  localparam int unsigned MaxWait = 2 * (Slices - 1);
+  // Stamps are free here, so a line can lose to older ones until it reaches the
+  // wait limit, and then waits for at most the end of a started line and one
+  // line from every lower-numbered slice
+  localparam int unsigned WaitLimit = 2 * Cfg.RobEntries;
+  localparam int unsigned MaxWait = WaitLimit + 2 * Slices;
   localparam int unsigned WaitWidth = $clog2(MaxWait + 2);
 
   typedef logic [SliceIdxWidth-1:0] slice_idx_t;
@@ -196,6 +199,28 @@ module hyd_rsp_return_prop #(
     ack_q <= slice_ack_i;
   end
 
+  // Stamps of offered lines were taken in the last 2,048 cycles, as in the block,
+  // where no line waits that long. Only then do they have an order.
+  logic [AgeWidth-1:0] now_q;
+  logic [Slices-1:0][Ports-1:0] stamp_legal;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        stamp_legal[slice][port] = !slice_rd_valid_i[slice][port] ||
+            !age_older(now_q, slice_rd_beat_i[slice][port].age);
+      end
+    end
+  end
+
   // Checked conditions
   logic [Ports-1:0] single_ok;
   logic [Ports-1:0] beat_ok;
@@ -204,6 +229,7 @@ module hyd_rsp_return_prop #(
   logic [Slices-1:0][Ports-1:0] line_ok;
   logic [Slices-1:0][Ports-1:0] ready_ok;
   logic [Slices-1:0][Ports-1:0] wait_ok;
+  logic [Slices-1:0][Ports-1:0] order_ok;
   logic [Slices-1:0][Ports-1:0] ack_ok;
 
   always_comb begin
@@ -221,22 +247,34 @@ module hyd_rsp_return_prop #(
             !port_rd_beat[port].last && out_slice_q[port] == slice_idx_t'(slice));
         ready_ok[slice][port] = !slice_rd_ready_o[slice][port] || slice_rd_valid_i[slice][port];
         wait_ok[slice][port] = wait_q[slice][port] <= WaitWidth'(MaxWait);
+        // A new line is not younger than any other offered line below the limit
+        order_ok[slice][port] = 1'b1;
+        if (slice_rd_ready_o[slice][port] && !second_q[slice][port] &&
+            wait_q[slice][port] < WaitWidth'(WaitLimit)) begin
+          for (int unsigned other = 0; other < Slices; other++) begin
+            if (other != slice && slice_rd_valid_i[other][port] && !second_q[other][port] &&
+                age_older(
+                    slice_rd_beat_i[other][port].age, slice_rd_beat_i[slice][port].age
+                )) begin
+              order_ok[slice][port] = 1'b0;
+            end
+          end
+        end
         ack_ok[slice][port] = port_ack_valid[port][slice] == ack_valid_q[slice][port] &&
             (!ack_valid_q[slice][port] || port_ack[port][slice] == ack_q[slice][port]);
       end
     end
   end
 
-  // Line lock and slice ages of the return path against the port outputs and
-  // the waiting times, which makes the proof inductive. A locked slice ages by
-  // one while it sends its second beat.
+  // Line lock and waiting times of the return path against the port outputs and
+  // the waiting times seen here, which makes the proof inductive
   logic [Ports-1:0] lock_ok;
   logic [Slices-1:0][Ports-1:0] age_ok;
 
   for (genvar port = 0; port < Ports; port++) begin : gen_age
     for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
-      assign age_ok[slice][port] = int'(u_rsp_return.gen_port[port].u_arb.age_q[slice]) <=
-          int'(wait_q[slice][port]) + 1;
+      assign age_ok[slice][port] = int'(u_rsp_return.wait_q[port][slice]) ==
+          ((int'(wait_q[slice][port]) < WaitLimit) ? int'(wait_q[slice][port]) : WaitLimit);
     end
   end
 
@@ -267,10 +305,12 @@ module hyd_rsp_return_prop #(
         assert (lock_ok[port]);
         for (int unsigned slice = 0; slice < Slices; slice++) begin
           assume (offer_legal[slice][port]);
+          assume (stamp_legal[slice][port]);
           assert (second_ok[slice][port]);
           assert (line_ok[slice][port]);
           assert (ready_ok[slice][port]);
           assert (wait_ok[slice][port]);
+          assert (order_ok[slice][port]);
           assert (age_ok[slice][port]);
           assert (ack_ok[slice][port]);
         end
@@ -302,7 +342,9 @@ module hyd_rsp_return_prop #(
 
     for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
       assert property (age_ok[slice][port])
-      else $error("slice %0d on port %0d aged past its wait", slice, port);
+      else $error("slice %0d on port %0d: wait count disagrees with its wait", slice, port);
+      assert property (order_ok[slice][port])
+      else $error("port %0d started a younger line from slice %0d", port, slice);
       assume property (second_q[slice][port] |-> slice_rd_valid_i[slice][port] &&
                        slice_rd_beat_i[slice][port].last)
       else $error("slice %0d second beat for port %0d not back to back", slice, port);
@@ -311,6 +353,8 @@ module hyd_rsp_return_prop #(
           slice_rd_beat_i[slice][port]
       ))
       else $error("slice %0d beat for port %0d withdrawn", slice, port);
+      assume property (stamp_legal[slice][port])
+      else $error("slice %0d offered port %0d a stamp from the future", slice, port);
       assume property (offer_legal[slice][port])
       else $error("slice %0d offered an illegal beat to port %0d", slice, port);
 

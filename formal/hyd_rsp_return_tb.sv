@@ -44,6 +44,7 @@ module hyd_rsp_return_tb;
   function automatic hyd_rd_beat_t first_beat();
     hyd_rd_beat_t beat;
     beat.tag  = RobIdxWidth'($urandom);
+    beat.age  = u_prop.now_q - AgeWidth'($urandom % 64);
     beat.beat = 1'($urandom);
     beat.last = 1'b0;
     beat.err  = 1'($urandom);
