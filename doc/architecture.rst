@@ -1150,7 +1150,9 @@ the slow corner (2.5 ns). The CAMs start from flops. The MSHR and write-back
 CAMs take the S0 line and register their match for S1, and the MSHR index is
 an OR of the hits because a line is in one MSHR at most. The tracker compare
 runs from the fill intake register, and the window match from the AR register
-or the collector's line address. The free entries of the reorder buffer, the
+or the collector's line address. The same-ID check compares the AR register's
+hashed line with the 64 tails of the reorder entries beside the window match,
+and the response return compares the stamps of at most four offered lines. The free entries of the reorder buffer, the
 write tracking entries and the memory port's tracker are found one cycle
 ahead.
 
