@@ -1135,6 +1135,17 @@ bank sees about 0.4 first lookups, 0.11 fill passes (32 MSHRs over a
 150-cycle memory, shared by two banks), 0.11 repeated lookups and at most
 0.25 walker slots per cycle.
 
+The target is not met yet. With the wait queue and the reservations in place,
+``make test-run-load_80.1.known BUILD=array`` measured a worst hit wait of 56
+cycles in the mixed phase and 86 cycles in the miss-heavy phase, against the
+specification's 40, and ``make test-run-dr06_small_caps.1.known BUILD=array``
+measured 527 cycles. In load_80 the hits wait at issue, behind older
+requests and fill passes of their bank. A fill pass holds lookups off the
+bank for the two cycles after it issues (the data array at S3 and the tag RAM
+at S2), so a pass costs three issue cycles, and in the miss-heavy phase,
+where many writes allocate as well as reads, a burst of requests queues for
+tens of cycles. Where the dr06_small_caps hits wait has not been traced yet.
+
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its
 set, and other partitions can't evict it. Drive completions then hit, the
