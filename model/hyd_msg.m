@@ -12,6 +12,9 @@ const
   FILL_ERRORS: 1;
   MAINTENANCE: 1;
   CHECK_DRAIN: 0;
+  IDS: 2;
+  MERGES: 1;
+  OTHER_BANK: 1;
 
   -- design rules, 1 as specified
   FLUSH_HOLDS_WRITES: 1;
@@ -23,6 +26,13 @@ const
   COPY_YOUNGEST: 1;
   FULL_WRITE_WAITS_FILL: 1;
   READS_BLOCK_WRITES: 1;
+  QUEUE_KEEPS_ORDER: 1;
+  HEAD_EXEMPT: 1;
+  HEAD_ROTATES: 1;
+  RESERVE_FREED_MSHR: 1;
+  RESERVATION_PASSES_ON: 1;
+  PARK_SAME_ID: 1;
+  HEAD_SEES_FREE: 1;
 
 type
   Line: scalarset(LINES);
@@ -36,17 +46,27 @@ type
   Words: array [Word] of boolean;
   Mask: array [Word] of boolean;
 
+  ReadId: 0..IDS-1;
+
   Kind: enum { READ, WRITE };
-  SlotState: enum { IDLE, QUEUED, WAITING };
+  -- PARKED at the port, QUEUED in the request buffer, HELD in the wait
+  -- queue, WAITING placed and waiting for its data
+  SlotState: enum { IDLE, PARKED, QUEUED, HELD, WAITING };
+  Wait: enum { NO_WAIT, WAIT_MSHR, WAIT_ANY };
   Request: record
     state: SlotState;
     kind: Kind;
+    id: ReadId;
     line: Line;
     mask: Mask;
     overtaken: Mask;
+    wait: Wait;
+    waitOn: MshrId;
+    parkedOn: SlotId;
   end;
 
-  MshrState: enum { M_FREE, M_FILL, M_COPY, M_READY };
+  -- M_OTHER is held by the other bank of the slice
+  MshrState: enum { M_FREE, M_OTHER, M_FILL, M_COPY, M_READY };
   Mark: enum { NO_MARK, MARK_CLEAN, MARK_INV };
   Mshr: record
     state: MshrState;
@@ -57,6 +77,7 @@ type
     written: Mask;
     data: Words;
     readers: array [SlotId] of boolean;
+    merged: 0..MERGES;
     mark: Mark;
   end;
 
@@ -87,6 +108,9 @@ type
     data: Words;
   end;
 
+  -- where a request goes after its lookup
+  Outcome: enum { ACCEPTED, STAYS, TO_QUEUE, BACK_OF_QUEUE };
+
   OpKind: enum { OP_NONE, OP_CLEAN_INV, OP_FLUSH_ALL, OP_POWER_FAIL };
   OpPhase: enum { P_IDLE, P_WALK, P_RETIRE, P_WAIT_B, P_HOLD };
 
@@ -94,10 +118,17 @@ var
   request: array [SlotId] of Request;
   queue: array [Position] of SlotId;
   queued: 0..SLOTS;
+  waitq: array [Position] of SlotId;
+  held: 0..SLOTS;
+  -- live requests, oldest first
+  age: array [Position] of SlotId;
+  live: 0..SLOTS;
 
   way: Way;
   mshr: array [MshrId] of Mshr;
   fill: array [MshrId] of Fill;
+  reserved: array [MshrId] of boolean;
+  reservedFor: array [MshrId] of SlotId;
 
   -- write-back buffer and write tracker, oldest first
   wb: array [WbPos] of WbEntry;
@@ -154,7 +185,7 @@ end;
 
 function Active(m: MshrId): boolean;
 begin
-  return mshr[m].state != M_FREE;
+  return mshr[m].state != M_FREE & mshr[m].state != M_OTHER;
 end;
 
 function HasReaders(m: MshrId): boolean;
@@ -167,9 +198,142 @@ begin
   return exists m: MshrId do Active(m) & mshr[m].line = l endexists;
 end;
 
-function AnyFreeMshr(): boolean;
+function FreeFor(m: MshrId; s: SlotId): boolean;
 begin
-  return exists m: MshrId do !Active(m) endexists;
+  if mshr[m].state != M_FREE then return false; endif;
+  return !reserved[m] | reservedFor[m] = s;
+end;
+
+function AnyFreeFor(s: SlotId): boolean;
+begin
+  return exists m: MshrId do FreeFor(m, s) endexists;
+end;
+
+function Holds(s: SlotId): boolean;
+begin
+  return exists m: MshrId do reserved[m] & reservedFor[m] = s endexists;
+end;
+
+-- MERGES 0 leaves merges unlimited
+function Full(m: MshrId): boolean;
+begin
+  return MERGES > 0 & mshr[m].merged = MERGES;
+end;
+
+procedure CountMerge(m: MshrId);
+begin
+  if MERGES > 0 then mshr[m].merged := mshr[m].merged + 1; endif;
+end;
+
+-- age order of live requests
+
+function AgeOf(s: SlotId): Position;
+var r: Position;
+begin
+  for p: Position do
+    if p < live then
+      if age[p] = s then r := p; endif;
+    endif;
+  endfor;
+  return r;
+end;
+
+function Older(a: SlotId; b: SlotId): boolean;
+begin
+  return AgeOf(a) < AgeOf(b);
+end;
+
+procedure AgeRemove(s: SlotId);
+var p: Position;
+begin
+  p := AgeOf(s);
+  for i: Position do
+    if i >= p & i + 1 < live then age[i] := age[i + 1]; endif;
+  endfor;
+  live := live - 1;
+  undefine age[live];
+end;
+
+-- MSHR reservation
+
+-- Waiters for any MSHR: the wait queue's head and writes that found none
+function Waiter(s: SlotId): boolean;
+begin
+  if Holds(s) then return false; endif;
+  if request[s].state = HELD then
+    return waitq[0] = s & request[s].wait = WAIT_ANY;
+  endif;
+  return request[s].state = QUEUED & request[s].kind = WRITE & request[s].wait = WAIT_ANY;
+end;
+
+-- A freed MSHR goes to the oldest waiter.
+procedure Reserve(m: MshrId);
+var found: boolean;
+begin
+  reserved[m] := false;
+  undefine reservedFor[m];
+  if RESERVE_FREED_MSHR = 1 then
+    found := false;
+    for p: Position do
+      if !found & p < live then
+        if Waiter(age[p]) then
+          reserved[m] := true;
+          reservedFor[m] := age[p];
+          found := true;
+        endif;
+      endif;
+    endfor;
+  endif;
+end;
+
+-- A waiter that hits, merges or finds its line's MSHR full does not take
+-- its reservation, which passes to the next oldest waiter.
+procedure PassOn(s: SlotId);
+begin
+  request[s].wait := NO_WAIT;
+  undefine request[s].waitOn;
+  for m: MshrId do
+    if reserved[m] & RESERVATION_PASSES_ON = 1 then
+      if reservedFor[m] = s then Reserve(m); endif;
+    endif;
+  endfor;
+end;
+
+-- wait queue
+
+procedure Hold(s: SlotId; w: Wait);
+begin
+  request[s].state := HELD;
+  request[s].wait := w;
+  if w != WAIT_MSHR then undefine request[s].waitOn; endif;
+  waitq[held] := s;
+  held := held + 1;
+end;
+
+procedure PopHead();
+begin
+  for i: Position do
+    if i + 1 < held then waitq[i] := waitq[i + 1]; endif;
+  endfor;
+  held := held - 1;
+  undefine waitq[held];
+end;
+
+function QueueWaitsForAny(): boolean;
+begin
+  return exists p: Position do
+    p < held & request[waitq[p]].wait = WAIT_ANY
+  endexists;
+end;
+
+function HeadBlocked(): boolean;
+var s: SlotId;
+begin
+  if held = 0 then return false; endif;
+  s := waitq[0];
+  if request[s].wait != WAIT_MSHR then return false; endif;
+  return Active(request[s].waitOn) & mshr[request[s].waitOn].line = request[s].line &
+         Full(request[s].waitOn);
 end;
 
 -- write-back buffer
@@ -272,8 +436,21 @@ begin
       endif;
     endfor;
   endif;
+  AgeRemove(s);
   undefine request[s];
   request[s].state := IDLE;
+
+  -- the first beat releases a read parked behind this one
+  for r: SlotId do
+    if request[r].state = PARKED then
+      if request[r].parkedOn = s then
+        undefine request[r].parkedOn;
+        request[r].state := QUEUED;
+        queue[queued] := r;
+        queued := queued + 1;
+      endif;
+    endif;
+  endfor;
 end;
 
 -- Every write is taken to carry a value never seen before, so a new write
@@ -285,7 +462,7 @@ begin
     if way.line = l then way.data[w] := false; endif;
   endif;
   for m: MshrId do
-    if mshr[m].state != M_FREE then
+    if Active(m) then
       if mshr[m].line = l then
         mshr[m].data[w] := false;
         if fill[m].valid then fill[m].data[w] := false; endif;
@@ -313,6 +490,15 @@ end;
 procedure Serialize(s: SlotId);
 begin
   if request[s].kind = READ then
+    for r: SlotId do
+      if r != s & (request[r].state = PARKED | request[r].state = QUEUED |
+                   request[r].state = HELD) then
+        if request[r].kind = READ & request[r].id = request[s].id &
+           request[r].line = request[s].line then
+          assert !Older(r, s) "read placed before an older read of its ID and line";
+        endif;
+      endif;
+    endfor;
     request[s].overtaken := NoWords();
     request[s].state := WAITING;
   else
@@ -325,6 +511,7 @@ end;
 
 procedure Retire(s: SlotId);
 begin
+  AgeRemove(s);
   undefine request[s];
   request[s].state := IDLE;
 end;
@@ -357,14 +544,39 @@ begin
   endexists;
 end;
 
-procedure Issue(s: SlotId; k: Kind; l: Line; m: Mask);
+procedure Issue(s: SlotId; k: Kind; i: ReadId; l: Line; m: Mask);
+var parked: boolean;
 begin
-  request[s].state := QUEUED;
   request[s].kind := k;
+  request[s].id := i;
   request[s].line := l;
   request[s].mask := m;
-  queue[queued] := s;
-  queued := queued + 1;
+  request[s].wait := NO_WAIT;
+
+  -- The port parks a read behind the youngest outstanding read of its ID
+  -- and line.
+  parked := false;
+  if k = READ & PARK_SAME_ID = 1 then
+    for p: Position do
+      if p < live then
+        if request[age[p]].kind = READ & request[age[p]].id = i &
+           request[age[p]].line = l then
+          parked := true;
+          request[s].parkedOn := age[p];
+        endif;
+      endif;
+    endfor;
+  endif;
+
+  age[live] := s;
+  live := live + 1;
+  if parked then
+    request[s].state := PARKED;
+  else
+    request[s].state := QUEUED;
+    queue[queued] := s;
+    queued := queued + 1;
+  endif;
 end;
 
 -- traffic stops once a power-fail flush is done
@@ -380,9 +592,9 @@ end;
 
 function Drained(): boolean;
 begin
-  return queued = 0 & phase = P_IDLE & wbCount = 0 & trackCount = 0 &
+  return queued = 0 & held = 0 & phase = P_IDLE & wbCount = 0 & trackCount = 0 &
          (forall s: SlotId do request[s].state = IDLE endforall) &
-         (forall m: MshrId do !Active(m) endforall);
+         (forall m: MshrId do mshr[m].state = M_FREE endforall);
 end;
 
 -- reset
@@ -395,6 +607,10 @@ begin
   endfor;
   undefine queue;
   queued := 0;
+  undefine waitq;
+  held := 0;
+  undefine age;
+  live := 0;
   undefine way;
   way.valid := false;
   for m: MshrId do
@@ -402,6 +618,8 @@ begin
     mshr[m].state := M_FREE;
     undefine fill[m];
     fill[m].valid := false;
+    reserved[m] := false;
+    undefine reservedFor[m];
   endfor;
   undefine wb;
   wbCount := 0;
@@ -423,18 +641,20 @@ end;
 -- requester
 
 ruleset s: SlotId; l: Line do
-  rule "issue read"
-    request[s].state = IDLE & Powered()
-  ==>
-  begin
-    Issue(s, READ, l, AllWords());
+  ruleset i: ReadId do
+    rule "issue read"
+      request[s].state = IDLE & Powered()
+    ==>
+    begin
+      Issue(s, READ, i, l, AllWords());
+    end;
   end;
 
   rule "issue full-line write"
     request[s].state = IDLE & Powered()
   ==>
   begin
-    Issue(s, WRITE, l, AllWords());
+    Issue(s, WRITE, 0, l, AllWords());
   end;
 
   rule "issue partial write"
@@ -444,117 +664,274 @@ ruleset s: SlotId; l: Line do
   begin
     m := NoWords();
     m[PARTIAL_WORD] := true;
-    Issue(s, WRITE, l, m);
+    Issue(s, WRITE, 0, l, m);
   end;
 end;
 
 -- slice lookup, the point of serialization
+
+procedure Allocate(s: SlotId; m: MshrId);
+var l: Line;
+    e: WbPos;
+begin
+  l := request[s].line;
+  assert !fill[m].valid "MSHR reused while its fill is in flight";
+  reserved[m] := false;
+  undefine reservedFor[m];
+  undefine mshr[m];
+  mshr[m].line := l;
+  mshr[m].arSent := false;
+  mshr[m].failed := false;
+  mshr[m].written := NoWords();
+  mshr[m].merged := 0;
+  mshr[m].mark := NO_MARK;
+  for r: SlotId do mshr[m].readers[r] := false; endfor;
+
+  if request[s].kind = WRITE & FullMask(request[s].mask) then
+    mshr[m].state := M_READY;
+  elsif InWriteBack(l) then
+    e := MatchEntry(l);
+    if FullMask(wb[e].written) | COPY_FULL_ONLY = 0 then
+      mshr[m].state := M_COPY;
+      mshr[m].source := e;
+      wb[e].copying := true;
+    else
+      mshr[m].state := M_FILL;
+    endif;
+  else
+    mshr[m].state := M_FILL;
+  endif;
+
+  Serialize(s);
+  if request[s].kind = READ then
+    mshr[m].readers[s] := true;
+  else
+    MergeWrite(s, mshr[m].data);
+    mshr[m].written := request[s].mask;
+    Retire(s);
+  endif;
+end;
+
+-- A reservation is taken in preference to any other free MSHR.
+function PickFree(s: SlotId): MshrId;
+var r: MshrId;
+    found: boolean;
+begin
+  found := false;
+  for m: MshrId do
+    if !found & FreeFor(m, s) then
+      r := m;
+      found := true;
+    endif;
+  endfor;
+  for m: MshrId do
+    if reserved[m] then
+      if reservedFor[m] = s then r := m; endif;
+    endif;
+  endfor;
+  return r;
+end;
+
+procedure Lookup(s: SlotId; head: boolean; var result: Outcome);
+var l: Line;
+    kind: Kind;
+    holder: boolean;
+begin
+  l := request[s].line;
+  kind := request[s].kind;
+  holder := Holds(s);
+  result := STAYS;
+
+  if kind = WRITE & HoldWrites() then
+    -- held until flush_done
+
+  elsif way.valid & way.line = l then
+    if kind = READ then
+      PassOn(s);
+      Serialize(s);
+      Respond(s, way.data, false);
+      result := ACCEPTED;
+    elsif way.dirty then
+      PassOn(s);
+      Serialize(s);
+      MergeWrite(s, way.data);
+      Retire(s);
+      result := ACCEPTED;
+    elsif WriteThrough() | DirtyCount() >= DIRTY_CAP then
+      if OthersMayTake(1) then
+        PassOn(s);
+        Serialize(s);
+        MergeWrite(s, way.data);
+        WbPush(l, way.data, AllWords(), false);
+        Retire(s);
+        result := ACCEPTED;
+      endif;
+    else
+      PassOn(s);
+      Serialize(s);
+      MergeWrite(s, way.data);
+      way.dirty := true;
+      Retire(s);
+      result := ACCEPTED;
+    endif;
+
+  elsif MatchesMshr(l) then
+    for m: MshrId do
+      if Active(m) & mshr[m].line = l then
+        if kind = READ then
+          if Full(m) then
+            PassOn(s);
+            request[s].wait := WAIT_MSHR;
+            request[s].waitOn := m;
+            result := TO_QUEUE;
+          else
+            PassOn(s);
+            mshr[m].readers[s] := true;
+            CountMerge(m);
+            Serialize(s);
+            result := ACCEPTED;
+          endif;
+        elsif !Full(m) & (READS_BLOCK_WRITES = 0 | !HasReaders(m)) then
+          PassOn(s);
+          Serialize(s);
+          MergeWrite(s, mshr[m].data);
+          for w: Word do
+            if request[s].mask[w] then mshr[m].written[w] := true; endif;
+          endfor;
+          CountMerge(m);
+          if FULL_WRITE_WAITS_FILL = 0 & FullMask(mshr[m].written) then
+            mshr[m].state := M_READY;
+          endif;
+          Retire(s);
+          result := ACCEPTED;
+        else
+          -- stays, and looks up again until that MSHR lets it in
+          PassOn(s);
+        endif;
+      endif;
+    endfor;
+
+  elsif kind = READ & !head & QUEUE_KEEPS_ORDER = 1 & held > 0 then
+    request[s].wait := WAIT_ANY;
+    undefine request[s].waitOn;
+    result := TO_QUEUE;
+
+  elsif kind = READ & head & HEAD_EXEMPT = 0 then
+    -- the head treated as a new read behind a busy queue
+    assert !holder "a waiter with a reservation missed and did not take it";
+    request[s].wait := WAIT_ANY;
+    undefine request[s].waitOn;
+    result := BACK_OF_QUEUE;
+
+  elsif AnyFreeFor(s) then
+    if kind = READ & !head then
+      assert !QueueWaitsForAny() "a read took an MSHR ahead of a read in the wait queue";
+    endif;
+    Allocate(s, PickFree(s));
+    result := ACCEPTED;
+
+  else
+    assert !holder "a waiter with a reservation missed and did not take it";
+    request[s].wait := WAIT_ANY;
+    undefine request[s].waitOn;
+    if kind = READ then result := TO_QUEUE; endif;
+  endif;
+end;
+
+-- A request that waits for any MSHR looks up again once one is free for
+-- it, reserved for it or free of reservations. A read that entered the
+-- queue behind others while MSHRs were free gets no reservation, because
+-- nothing frees after it, so the head must see free MSHRs as well.
+function MayLookUp(s: SlotId): boolean;
+var m: MshrId;
+begin
+  switch request[s].wait
+  case WAIT_ANY:
+    if HEAD_SEES_FREE = 0 & RESERVE_FREED_MSHR = 1 then return Holds(s); endif;
+    return AnyFreeFor(s);
+  case WAIT_MSHR:
+    m := request[s].waitOn;
+    if !Active(m) then return true; endif;
+    if mshr[m].line != request[s].line then return true; endif;
+    if Full(m) then return false; endif;
+    return request[s].kind = READ | READS_BLOCK_WRITES = 0 | !HasReaders(m);
+  else
+    return true;
+  endswitch;
+end;
 
 ruleset p: Position do
   rule "lookup"
     p < queued & !OlderSameLine(p)
   ==>
   var s: SlotId;
-      l: Line;
-      e: WbPos;
-      done: boolean;
+      result: Outcome;
   begin
     s := queue[p];
-    l := request[s].line;
-    done := false;
-
-    if request[s].kind = WRITE & HoldWrites() then
-      -- held until flush_done
-
-    elsif way.valid & way.line = l then
-      if request[s].kind = READ then
-        Serialize(s);
-        Respond(s, way.data, false);
-        done := true;
-      elsif way.dirty then
-        Serialize(s);
-        MergeWrite(s, way.data);
-        Retire(s);
-        done := true;
-      elsif WriteThrough() | DirtyCount() >= DIRTY_CAP then
-        if OthersMayTake(1) then
-          Serialize(s);
-          MergeWrite(s, way.data);
-          WbPush(l, way.data, AllWords(), false);
-          Retire(s);
-          done := true;
-        endif;
-      else
-        Serialize(s);
-        MergeWrite(s, way.data);
-        way.dirty := true;
-        Retire(s);
-        done := true;
+    if MayLookUp(s) then
+      Lookup(s, false, result);
+      if result = ACCEPTED then
+        Dequeue(p);
+      elsif result = TO_QUEUE then
+        Dequeue(p);
+        Hold(s, request[s].wait);
       endif;
-
-    elsif MatchesMshr(l) then
-      for m: MshrId do
-        if Active(m) & mshr[m].line = l then
-          if request[s].kind = READ then
-            mshr[m].readers[s] := true;
-            Serialize(s);
-            done := true;
-          elsif READS_BLOCK_WRITES = 0 | !HasReaders(m) then
-            Serialize(s);
-            MergeWrite(s, mshr[m].data);
-            for w: Word do
-              if request[s].mask[w] then mshr[m].written[w] := true; endif;
-            endfor;
-            if FULL_WRITE_WAITS_FILL = 0 & FullMask(mshr[m].written) then
-              mshr[m].state := M_READY;
-            endif;
-            Retire(s);
-            done := true;
-          endif;
-        endif;
-      endfor;
-
-    elsif AnyFreeMshr() then
-      for m: MshrId do
-        if !done & !Active(m) then
-          assert !fill[m].valid "MSHR reused while its fill is in flight";
-          undefine mshr[m];
-          mshr[m].line := l;
-          mshr[m].arSent := false;
-          mshr[m].failed := false;
-          mshr[m].written := NoWords();
-          mshr[m].mark := NO_MARK;
-          for r: SlotId do mshr[m].readers[r] := false; endfor;
-
-          if request[s].kind = WRITE & FullMask(request[s].mask) then
-            mshr[m].state := M_READY;
-          elsif InWriteBack(l) then
-            e := MatchEntry(l);
-            if FullMask(wb[e].written) | COPY_FULL_ONLY = 0 then
-              mshr[m].state := M_COPY;
-              mshr[m].source := e;
-              wb[e].copying := true;
-            else
-              mshr[m].state := M_FILL;
-            endif;
-          else
-            mshr[m].state := M_FILL;
-          endif;
-
-          Serialize(s);
-          if request[s].kind = READ then
-            mshr[m].readers[s] := true;
-          else
-            MergeWrite(s, mshr[m].data);
-            mshr[m].written := request[s].mask;
-            Retire(s);
-          endif;
-          done := true;
-        endif;
-      endfor;
     endif;
+  end;
+end;
 
-    if done then Dequeue(p); endif;
+rule "wait queue head looks up"
+  held > 0 & MayLookUp(waitq[0])
+==>
+var s: SlotId;
+    result: Outcome;
+begin
+  s := waitq[0];
+  Lookup(s, true, result);
+  if result = ACCEPTED then
+    PopHead();
+  elsif result = BACK_OF_QUEUE then
+    PopHead();
+    Hold(s, WAIT_ANY);
+  endif;
+end;
+
+-- A head whose line's MSHR is full goes behind the other waiting reads.
+rule "blocked head goes to the tail"
+  HEAD_ROTATES = 1 & held > 1 & HeadBlocked()
+==>
+var s: SlotId;
+begin
+  s := waitq[0];
+  PopHead();
+  Hold(s, WAIT_MSHR);
+end;
+
+-- the other bank of the slice takes and frees MSHRs
+function OtherCount(): 0..MSHRS;
+var n: 0..MSHRS;
+begin
+  n := 0;
+  for m: MshrId do
+    if mshr[m].state = M_OTHER then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+ruleset m: MshrId do
+  rule "other bank takes an MSHR"
+    mshr[m].state = M_FREE & !reserved[m] & OtherCount() < OTHER_BANK
+  ==>
+  begin
+    mshr[m].state := M_OTHER;
+  end;
+
+  rule "other bank frees an MSHR"
+    mshr[m].state = M_OTHER
+  ==>
+  begin
+    mshr[m].state := M_FREE;
+    Reserve(m);
   end;
 end;
 
@@ -677,6 +1054,7 @@ ruleset m: MshrId do
     if go then
       undefine mshr[m];
       mshr[m].state := M_FREE;
+      Reserve(m);
     endif;
   end;
 end;
@@ -836,6 +1214,45 @@ invariant "line never both cached and in an MSHR"
   forall m: MshrId do
     !Active(m) | !way.valid | way.line != mshr[m].line
   endforall;
+
+invariant "wait queue matches held reads"
+  forall s: SlotId do
+    (request[s].state = HELD) =
+      (exists p: Position do p < held & waitq[p] = s endexists)
+  endforall &
+  forall p: Position do forall q: Position do
+    p = q | p >= held | q >= held | waitq[p] != waitq[q]
+  endforall endforall;
+
+invariant "every live request has one age"
+  forall s: SlotId do
+    (request[s].state != IDLE) =
+      (exists p: Position do p < live & age[p] = s endexists)
+  endforall &
+  forall p: Position do forall q: Position do
+    p = q | p >= live | q >= live | age[p] != age[q]
+  endforall endforall;
+
+invariant "a placed read belongs to exactly one MSHR"
+  forall s: SlotId do
+    request[s].state != WAITING |
+    (exists m: MshrId do Active(m) & mshr[m].readers[s] endexists &
+     forall a: MshrId do forall b: MshrId do
+       a = b | !Active(a) | !Active(b) | !mshr[a].readers[s] | !mshr[b].readers[s]
+     endforall endforall)
+  endforall;
+
+invariant "a reservation is held by a waiting request"
+  forall m: MshrId do
+    !reserved[m] |
+    (mshr[m].state = M_FREE & request[reservedFor[m]].wait = WAIT_ANY &
+     (request[reservedFor[m]].state = QUEUED | request[reservedFor[m]].state = HELD))
+  endforall;
+
+invariant "one reservation per waiter"
+  forall a: MshrId do forall b: MshrId do
+    a = b | !reserved[a] | !reserved[b] | reservedFor[a] != reservedFor[b]
+  endforall endforall;
 
 invariant "request buffer matches requests"
   forall s: SlotId do

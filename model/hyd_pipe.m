@@ -12,6 +12,8 @@ const
   DIRTY_CAP: 1;
   WRITE_PORT: 1;
   BURST: 3;
+  QUEUE: 3;
+  MERGES: 0;
   CHECK_DRAIN: 0;
 
   -- design rules, 1 as specified
@@ -23,6 +25,13 @@ const
   RESERVE_AT_ISSUE: 1;
   TRACKER_HOLDS_FILL: 1;
   SET_BUSY: 1;
+  QUEUE_KEEPS_ORDER: 1;
+  HEAD_EXEMPT: 1;
+  HEAD_ROTATES: 1;
+  RESERVE_FREED_MSHR: 1;
+  RESERVATION_PASSES_ON: 1;
+  HEAD_SEES_FREE: 1;
+  PARK_SAME_ID: 1;
 
 type
   Line: 0..LINES-1;
@@ -35,6 +44,8 @@ type
   WbPos: 0..WB_ENTRIES-1;
   TrackPos: 0..TRACKER_ENTRIES-1;
   Stage: 1..4;
+  QPos: 0..QUEUE-1;
+  Older: 0..ENTRIES+QUEUE;
   Need: 0..2;
   -- true where the word holds the last write in slice order
   Words: array [Word] of boolean;
@@ -52,6 +63,24 @@ type
     issued: boolean;
     wait: Wait;
     waitOn: MshrId;
+    woken: boolean;
+    parked: boolean;
+    older: Older;
+  end;
+
+  -- a read in the bank's wait queue
+  Held: record
+    line: Line;
+    wait: Wait;
+    waitOn: MshrId;
+    older: Older;
+    issued: boolean;
+  end;
+
+  Holder: enum { NOBODY, HEAD, WRITER };
+  Reservation: record
+    holder: Holder;
+    slot: Slot;
   end;
 
   MshrState: enum { M_FREE, M_FILL, M_COPY, M_READY, M_PASS, M_INSTALLED };
@@ -62,7 +91,8 @@ type
     source: WbPos;
     written: Mask;
     data: Words;
-    readers: 0..PORTS*ENTRIES;
+    readers: 0..PORTS*ENTRIES+QUEUE;
+    merged: 0..MERGES;
   end;
 
   Fill: record
@@ -98,6 +128,9 @@ type
     need: Need;
     port: Port;
     slot: Slot;
+    head: boolean;
+    woken: boolean;
+    line: Line;
     mshr: MshrId;
     state: StateWrite;
     dirty: boolean;
@@ -112,6 +145,13 @@ type
 var
   rb: array [Port] of array [Slot] of Entry;
   pipe: array [Stage] of Op;
+  waitq: array [QPos] of Held;
+  held: 0..QUEUE;
+  resv: array [MshrId] of Reservation;
+  -- cycles a blocked head has held reads behind it
+  stuck: 0..3;
+  pick: boolean;
+  queueWritten: boolean;
 
   way: array [Set] of Way;
   dirtyCount: 0..SETS;
@@ -203,6 +243,201 @@ begin
   return SET_BUSY = 1 & exists k: Stage do
     pipe[k].op != O_NONE & pipe[k].set = s & pipe[k].last >= k
   endexists;
+end;
+
+function Full(m: MshrId): boolean;
+begin
+  return mshr[m].merged = MERGES;
+end;
+
+-- wait queue
+
+function HeadBlocked(): boolean;
+begin
+  if held = 0 then return false; endif;
+  if waitq[0].wait != WAIT_MSHR then return false; endif;
+  return Matching(waitq[0].waitOn, waitq[0].line) & Full(waitq[0].waitOn);
+end;
+
+-- a read behind the head that is not itself blocked
+function FollowerMayGo(): boolean;
+begin
+  return exists q: QPos do
+    q > 0 & q < held &
+    !(waitq[q].wait = WAIT_MSHR & Matching(waitq[q].waitOn, waitq[q].line) &
+      Full(waitq[q].waitOn))
+  endexists;
+end;
+
+procedure Enqueue(l: Line; w: Wait; older: Older);
+begin
+  assert held < QUEUE "wait queue overflow";
+  waitq[held].line := l;
+  waitq[held].wait := w;
+  waitq[held].older := older;
+  waitq[held].issued := false;
+  held := held + 1;
+  queueWritten := true;
+end;
+
+procedure PopHead();
+begin
+  for q: QPos do
+    if q + 1 < held then waitq[q] := waitq[q + 1]; endif;
+  endfor;
+  held := held - 1;
+  undefine waitq[held];
+end;
+
+-- MSHR reservations
+
+function FreeForHead(m: MshrId): boolean;
+begin
+  if mshr[m].state != M_FREE then return false; endif;
+  return resv[m].holder != WRITER;
+end;
+
+function FreeForWriter(m: MshrId; i: Slot): boolean;
+begin
+  if mshr[m].state != M_FREE then return false; endif;
+  if resv[m].holder = NOBODY then return true; endif;
+  return resv[m].holder = WRITER & resv[m].slot = i;
+end;
+
+function FreeForAnyone(m: MshrId): boolean;
+begin
+  return mshr[m].state = M_FREE & resv[m].holder = NOBODY;
+end;
+
+function HeadHolds(): boolean;
+begin
+  return exists m: MshrId do resv[m].holder = HEAD endexists;
+end;
+
+function WriterHolds(i: Slot): boolean;
+begin
+  return exists m: MshrId do resv[m].holder = WRITER & resv[m].slot = i endexists;
+end;
+
+-- A freed MSHR goes to one waiter, the queue head waiting for any MSHR or
+-- the oldest write waiting for any. Their ages are not modelled, so pick
+-- chooses when both wait.
+procedure Reserve(m: MshrId);
+var writer: boolean;
+    w: Slot;
+    head: boolean;
+begin
+  undefine resv[m];
+  resv[m].holder := NOBODY;
+  if RESERVE_FREED_MSHR = 0 | mshr[m].state != M_FREE then return; endif;
+  head := held > 0 & !HeadHolds();
+  if head then head := waitq[0].wait = WAIT_ANY; endif;
+  writer := false;
+  for i: Slot do
+    if rb[WRITE_PORT][i].valid then
+      if rb[WRITE_PORT][i].wait = WAIT_ANY & !WriterHolds(i) &
+         (!writer | !rb[WRITE_PORT][i].young) then
+        w := i;
+        writer := true;
+      endif;
+    endif;
+  endfor;
+  if head & (pick | !writer) then
+    resv[m].holder := HEAD;
+  elsif writer then
+    resv[m].holder := WRITER;
+    resv[m].slot := w;
+    rb[WRITE_PORT][w].wait := NO_WAIT;
+    rb[WRITE_PORT][w].woken := true;
+  endif;
+end;
+
+-- A waiter that hits, merges or finds its line's MSHR full leaves its
+-- reservation to the next waiter.
+procedure PassOnHead();
+begin
+  for m: MshrId do
+    if resv[m].holder = HEAD then Reserve(m); endif;
+  endfor;
+end;
+
+procedure PassOnWriter(i: Slot);
+begin
+  for m: MshrId do
+    if resv[m].holder = WRITER then
+      if resv[m].slot = i then Reserve(m); endif;
+    endif;
+  endfor;
+end;
+
+-- port side
+
+-- Every read of port 0 has the same ID, so a read is parked while any
+-- read of its line is outstanding.
+function Outstanding(l: Line): boolean;
+begin
+  return (exists i: Slot do rb[0][i].valid & rb[0][i].line = l endexists) |
+         (exists q: QPos do q < held & waitq[q].line = l endexists) |
+         (exists m: MshrId do
+            Active(m) & mshr[m].line = l & mshr[m].readers > 0 endexists) |
+         (exists k: Stage do
+            k <= 2 & pipe[k].op = O_REQ & pipe[k].check & pipe[k].line = l endexists);
+end;
+
+function OlderReads(l: Line): Older;
+var n: Older;
+begin
+  n := 0;
+  for i: Slot do
+    if rb[0][i].valid then
+      if rb[0][i].line = l then n := n + 1; endif;
+    endif;
+  endfor;
+  for q: QPos do
+    if q < held then
+      if waitq[q].line = l then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- the first beat of a read releases the oldest read parked behind it
+procedure Release(l: Line);
+var found: boolean;
+    r: Slot;
+begin
+  found := false;
+  for i: Slot do
+    if rb[0][i].valid then
+      if rb[0][i].parked & rb[0][i].line = l then
+        if !found | rb[0][i].older < rb[0][r].older then
+          r := i;
+          found := true;
+        endif;
+      endif;
+    endif;
+  endfor;
+  if found then rb[0][r].parked := false; endif;
+end;
+
+-- a read takes its place in slice order
+procedure PlaceRead(l: Line; older: Older);
+begin
+  assert older = 0 "read placed before an older read of its ID and line";
+  for i: Slot do
+    if rb[0][i].valid then
+      if rb[0][i].line = l & rb[0][i].older > 0 then
+        rb[0][i].older := rb[0][i].older - 1;
+      endif;
+    endif;
+  endfor;
+  for q: QPos do
+    if q < held then
+      if waitq[q].line = l & waitq[q].older > 0 then
+        waitq[q].older := waitq[q].older - 1;
+      endif;
+    endif;
+  endfor;
 end;
 
 -- write-back buffer
@@ -377,7 +612,7 @@ begin
   case O_FILL: return true;
   case O_REQ:
     if pipe[k].dataAt = 3 then return true; endif;
-    if k = 1 then
+    if k = 1 & !pipe[k].head then
       return rb[pipe[k].port][pipe[k].slot].kind = WRITE &
              rb[pipe[k].port][pipe[k].slot].partial;
     endif;
@@ -394,7 +629,7 @@ end;
 function RequestMayIssue(p: Port; i: Slot): boolean;
 begin
   return RamsFree() &
-         rb[p][i].valid & !rb[p][i].issued & rb[p][i].wait = NO_WAIT &
+         rb[p][i].valid & !rb[p][i].issued & rb[p][i].wait = NO_WAIT & !rb[p][i].parked &
          !Busy(SetOf(rb[p][i].line)) & !OlderSameLine(p, i) &
          !(rb[p][i].kind = WRITE & HoldWrites()) &
          OthersMayTake(RequestNeed(p, i));
@@ -425,9 +660,27 @@ begin
   return RamsFree() & WalkerWants() & !Busy(NextDirtySet()) & EntriesFree() >= 1;
 end;
 
+-- The head waiting for any MSHR looks up once one is free for it. A read
+-- that entered the queue behind others while MSHRs were free gets no
+-- reservation, so the head must see free MSHRs as well as reservations.
+function HeadMayIssue(): boolean;
+begin
+  if held = 0 | !RamsFree() then return false; endif;
+  if waitq[0].issued | Busy(SetOf(waitq[0].line)) then return false; endif;
+  switch waitq[0].wait
+  case WAIT_ANY:
+    if HEAD_SEES_FREE = 0 & RESERVE_FREED_MSHR = 1 then return HeadHolds(); endif;
+    return exists m: MshrId do FreeForHead(m) endexists;
+  case WAIT_MSHR:
+    return !HeadBlocked();
+  else
+    return true;
+  endswitch;
+end;
+
 function AnyMayIssue(): boolean;
 begin
-  return WalkerMayIssue() |
+  return WalkerMayIssue() | HeadMayIssue() |
          (exists m: MshrId do FillMayIssue(m) endexists) |
          (exists p: Port do exists i: Slot do RequestMayIssue(p, i) endexists endexists);
 end;
@@ -437,7 +690,10 @@ begin
   for p: Port do
     for i: Slot do
       if rb[p][i].valid then
-        if rb[p][i].wait = WAIT_ANY then rb[p][i].wait := NO_WAIT; endif;
+        if rb[p][i].wait = WAIT_ANY & RESERVE_FREED_MSHR = 0 then
+          rb[p][i].wait := NO_WAIT;
+          rb[p][i].woken := true;
+        endif;
         if rb[p][i].wait = WAIT_MSHR then
           if rb[p][i].waitOn = m then
             rb[p][i].wait := NO_WAIT;
@@ -462,6 +718,7 @@ procedure Stay(p: Port; i: Slot; w: Wait);
 begin
   rb[p][i].issued := false;
   rb[p][i].wait := w;
+  rb[p][i].woken := false;
 end;
 
 procedure CountDirty(var o: Op; delta: -1..1);
@@ -475,40 +732,61 @@ end;
 
 -- S1 resolves every operation once
 
-procedure DecideRequest(var o: Op);
+procedure NewMshr(m: MshrId; l: Line; ready: boolean);
+begin
+  assert !fill[m].valid "MSHR reused while its fill is in flight";
+  undefine resv[m];
+  resv[m].holder := NOBODY;
+  undefine mshr[m];
+  mshr[m].line := l;
+  mshr[m].arSent := false;
+  mshr[m].readers := 0;
+  mshr[m].merged := 0;
+  mshr[m].written := NoWords();
+  if ready then
+    mshr[m].state := M_READY;
+  elsif InWriteBack(l) then
+    mshr[m].state := M_COPY;
+    mshr[m].source := YoungestEntry(l);
+    wb[mshr[m].source].copying := true;
+  else
+    mshr[m].state := M_FILL;
+  endif;
+end;
+
+procedure DecideWrite(var o: Op);
 var p: Port;
     i: Slot;
     l: Line;
     s: Set;
     done: boolean;
+    holder: boolean;
+    r: MshrId;
 begin
   p := o.port;
   i := o.slot;
   l := rb[p][i].line;
   s := o.set;
   o.last := 1;
+  holder := WriterHolds(i);
 
   if way[s].valid & way[s].line = l then
-    if rb[p][i].kind = READ then
-      o.last := 2;
-      o.check := true;
-    else
-      Serialize(l, rb[p][i].mask);
-      o.mask := rb[p][i].mask;
-      if rb[p][i].partial then o.dataAt := 3; else o.dataAt := 2; endif;
-      o.last := o.dataAt;
-      if !way[s].dirty then
-        if WriteThrough() | dirtyCount >= DIRTY_CAP then
-          -- merged line written through, the way stays clean
-          WbPush(l, way[s].data);
-          Merge(wb[wbCount - 1].data, rb[p][i].mask);
-        else
-          o.state := MAKE_DIRTY;
-          CountDirty(o, 1);
-        endif;
+    Serialize(l, rb[p][i].mask);
+    o.mask := rb[p][i].mask;
+    if rb[p][i].partial then o.dataAt := 3; else o.dataAt := 2; endif;
+    o.last := o.dataAt;
+    if !way[s].dirty then
+      if WriteThrough() | dirtyCount >= DIRTY_CAP then
+        -- merged line written through, the way stays clean
+        WbPush(l, way[s].data);
+        Merge(wb[wbCount - 1].data, rb[p][i].mask);
+      else
+        o.state := MAKE_DIRTY;
+        CountDirty(o, 1);
       endif;
     endif;
     Accept(p, i);
+    PassOnWriter(i);
     return;
   endif;
 
@@ -516,10 +794,7 @@ begin
   for m: MshrId do
     if !done & Matching(m, l) then
       done := true;
-      if rb[p][i].kind = READ then
-        mshr[m].readers := mshr[m].readers + 1;
-        Accept(p, i);
-      elsif mshr[m].readers > 0 then
+      if mshr[m].readers > 0 | Full(m) then
         Stay(p, i, WAIT_MSHR);
         rb[p][i].waitOn := m;
       else
@@ -528,43 +803,148 @@ begin
         for w: Word do
           if rb[p][i].mask[w] then mshr[m].written[w] := true; endif;
         endfor;
+        mshr[m].merged := mshr[m].merged + 1;
         Accept(p, i);
       endif;
+      PassOnWriter(i);
     endif;
   endfor;
   if done then return; endif;
 
   for m: MshrId do
-    if !done & !Active(m) then
+    if FreeForWriter(m, i) & (!done | resv[m].holder = WRITER) then
+      r := m;
       done := true;
-      assert !fill[m].valid "MSHR reused while its fill is in flight";
-      undefine mshr[m];
-      mshr[m].line := l;
-      mshr[m].arSent := false;
-      mshr[m].readers := 0;
-      mshr[m].written := NoWords();
-      if rb[p][i].kind = WRITE & !rb[p][i].partial then
-        mshr[m].state := M_READY;
-      elsif InWriteBack(l) then
-        mshr[m].state := M_COPY;
-        mshr[m].source := YoungestEntry(l);
-        wb[mshr[m].source].copying := true;
-      else
-        mshr[m].state := M_FILL;
-      endif;
-      if rb[p][i].kind = READ then
-        mshr[m].readers := 1;
-      else
-        Serialize(l, rb[p][i].mask);
-        mshr[m].written := rb[p][i].mask;
-        Merge(mshr[m].data, rb[p][i].mask);
-      endif;
-      Accept(p, i);
     endif;
   endfor;
-  if done then return; endif;
+  if done then
+    NewMshr(r, l, !rb[p][i].partial);
+    Serialize(l, rb[p][i].mask);
+    mshr[r].written := rb[p][i].mask;
+    Merge(mshr[r].data, rb[p][i].mask);
+    Accept(p, i);
+    return;
+  endif;
 
+  assert !o.woken "a waiter woken for a freed MSHR found none";
+  assert !holder "a waiter with a reservation missed and did not take it";
   Stay(p, i, WAIT_ANY);
+end;
+
+-- A read from a request buffer or the wait queue's head
+procedure DecideRead(var o: Op);
+var l: Line;
+    s: Set;
+    older: Older;
+    holder: boolean;
+    done: boolean;
+    r: MshrId;
+begin
+  s := o.set;
+  o.last := 1;
+  if o.head then
+    l := waitq[0].line;
+    older := waitq[0].older;
+    holder := HeadHolds();
+  else
+    l := rb[o.port][o.slot].line;
+    older := rb[o.port][o.slot].older;
+    holder := false;
+  endif;
+
+  -- hit
+  if way[s].valid & way[s].line = l then
+    o.last := 2;
+    o.check := true;
+    o.line := l;
+    PlaceRead(l, older);
+    if o.head then
+      PopHead();
+      PassOnHead();
+    else
+      Accept(o.port, o.slot);
+    endif;
+    return;
+  endif;
+
+  -- MSHR of the line: merge, or wait while it is full
+  done := false;
+  for m: MshrId do
+    if !done & Matching(m, l) then
+      done := true;
+      r := m;
+    endif;
+  endfor;
+  if done then
+    if !Full(r) then
+      mshr[r].readers := mshr[r].readers + 1;
+      mshr[r].merged := mshr[r].merged + 1;
+      PlaceRead(l, older);
+      if o.head then
+        PopHead();
+        PassOnHead();
+      else
+        Accept(o.port, o.slot);
+      endif;
+    elsif o.head then
+      waitq[0].wait := WAIT_MSHR;
+      waitq[0].waitOn := r;
+      waitq[0].issued := false;
+      PassOnHead();
+    else
+      Enqueue(l, WAIT_MSHR, older);
+      waitq[held - 1].waitOn := r;
+      Accept(o.port, o.slot);
+    endif;
+    return;
+  endif;
+
+  -- miss
+  if !o.head & QUEUE_KEEPS_ORDER = 1 & held > 0 then
+    Enqueue(l, WAIT_ANY, older);
+    Accept(o.port, o.slot);
+    return;
+  endif;
+  if o.head & HEAD_EXEMPT = 0 then
+    -- the head taken for a new read behind a busy queue
+    assert !holder "a waiter with a reservation missed and did not take it";
+    PopHead();
+    Enqueue(l, WAIT_ANY, older);
+    return;
+  endif;
+
+  for m: MshrId do
+    if o.head then
+      if FreeForHead(m) & (!done | resv[m].holder = HEAD) then
+        r := m;
+        done := true;
+      endif;
+    elsif !done & FreeForAnyone(m) then
+      r := m;
+      done := true;
+    endif;
+  endfor;
+  if done then
+    if !o.head then
+      assert held = 0 "a read took an MSHR ahead of a read in the wait queue";
+    endif;
+    NewMshr(r, l, false);
+    mshr[r].readers := 1;
+    PlaceRead(l, older);
+    if o.head then PopHead(); else Accept(o.port, o.slot); endif;
+    return;
+  endif;
+
+  assert !o.woken "a waiter woken for a freed MSHR found none";
+  assert !holder "a waiter with a reservation missed and did not take it";
+  if o.head then
+    waitq[0].wait := WAIT_ANY;
+    undefine waitq[0].waitOn;
+    waitq[0].issued := false;
+  else
+    Enqueue(l, WAIT_ANY, older);
+    Accept(o.port, o.slot);
+  endif;
 end;
 
 procedure DecideFill(var o: Op);
@@ -624,6 +1004,7 @@ begin
   s := o.set;
   if o.check then
     assert way[s].valid & Current(way[s].data) "read hit did not get the last write";
+    Release(o.line);
   endif;
   switch o.state
   case MAKE_DIRTY:
@@ -669,6 +1050,8 @@ begin
   o.count := 0;
   o.check := false;
   o.dirty := false;
+  o.head := false;
+  o.woken := false;
   return o;
 end;
 
@@ -677,10 +1060,19 @@ begin
   o := Issued(O_REQ, SetOf(rb[p][i].line), RequestNeed(p, i));
   o.port := p;
   o.slot := i;
+  o.woken := rb[p][i].woken;
   rb[p][i].issued := true;
   if WALKER_CLAIMS_ENTRIES = 1 & o.need > 0 & WalkerWants() then
     walkerTurn := true;
   endif;
+end;
+
+procedure IssueHead(var o: Op);
+begin
+  o := Issued(O_REQ, SetOf(waitq[0].line), 0);
+  o.head := true;
+  o.woken := RESERVE_FREED_MSHR = 1 & HeadHolds();
+  waitq[0].issued := true;
 end;
 
 procedure IssueFill(m: MshrId; var o: Op);
@@ -702,17 +1094,20 @@ end;
 
 procedure Cycle(issue: Op);
 var o: Op;
+    head: Held;
     found: boolean;
     e: WbPos;
     walkEnds: boolean;
 begin
   -- the walker's find-first sees the dirty bits as they were at the edge
   walkEnds := phase = P_WALK & NextDirtySet() = SETS;
+  queueWritten := false;
 
   -- S1 decides
   o := pipe[1];
   switch o.op
-  case O_REQ: DecideRequest(o);
+  case O_REQ:
+    if o.head | o.port != WRITE_PORT then DecideRead(o); else DecideWrite(o); endif;
   case O_FILL: DecideFill(o);
   case O_WALK: DecideWalk(o);
   else
@@ -731,9 +1126,25 @@ begin
   -- S4 fill pass answers its reads and frees the MSHR. This comes after
   -- S1 so that a request told to wait in this cycle is woken too.
   if pipe[4].op = O_FILL then
+    if mshr[pipe[4].mshr].readers > 0 then Release(mshr[pipe[4].mshr].line); endif;
     undefine mshr[pipe[4].mshr];
     mshr[pipe[4].mshr].state := M_FREE;
     Wake(pipe[4].mshr);
+    Reserve(pipe[4].mshr);
+  endif;
+
+  -- A blocked head goes to the tail, in a cycle when S1 does not write the
+  -- queue.
+  if HEAD_ROTATES = 1 & held > 1 & HeadBlocked() & !waitq[0].issued & !queueWritten then
+    head := waitq[0];
+    PopHead();
+    waitq[held] := head;
+    held := held + 1;
+  endif;
+  if HeadBlocked() & !waitq[0].issued & FollowerMayGo() then
+    if stuck < 3 then stuck := stuck + 1; endif;
+  else
+    stuck := 0;
   endif;
 
   -- memory port drains one write-back and sends fill ARs
@@ -793,11 +1204,12 @@ begin
   endfor;
 
   pipe[1] := issue;
+  pick := false;
 end;
 
 function Drained(): boolean;
 begin
-  return wbCount = 0 & trackCount = 0 &
+  return wbCount = 0 & trackCount = 0 & held = 0 &
          (forall k: Stage do pipe[k].op = O_NONE endforall) &
          (forall m: MshrId do !Active(m) endforall) &
          (forall p: Port do forall i: Slot do !rb[p][i].valid endforall endforall);
@@ -827,7 +1239,14 @@ begin
     mshr[m].state := M_FREE;
     undefine fill[m];
     fill[m].valid := false;
+    undefine resv[m];
+    resv[m].holder := NOBODY;
   endfor;
+  undefine waitq;
+  held := 0;
+  stuck := 0;
+  pick := false;
+  queueWritten := false;
   undefine wb;
   wbCount := 0;
   undefine track;
@@ -845,45 +1264,61 @@ end;
 
 -- clock, one rule per issue choice
 
-ruleset p: Port; i: Slot do
-  rule "cycle, issue request"
-    RequestMayIssue(p, i)
+ruleset choice: boolean do
+  ruleset p: Port; i: Slot do
+    rule "cycle, issue request"
+      RequestMayIssue(p, i)
+    ==>
+    var o: Op;
+    begin
+      pick := choice;
+      IssueRequest(p, i, o);
+      Cycle(o);
+    end;
+  end;
+
+  rule "cycle, issue queue head"
+    HeadMayIssue()
   ==>
   var o: Op;
   begin
-    IssueRequest(p, i, o);
+    pick := choice;
+    IssueHead(o);
     Cycle(o);
   end;
-end;
 
-ruleset m: MshrId do
-  rule "cycle, issue fill pass"
-    FillMayIssue(m)
+  ruleset m: MshrId do
+    rule "cycle, issue fill pass"
+      FillMayIssue(m)
+    ==>
+    var o: Op;
+    begin
+      pick := choice;
+      IssueFill(m, o);
+      Cycle(o);
+    end;
+  end;
+
+  rule "cycle, issue walker"
+    WalkerMayIssue()
   ==>
   var o: Op;
   begin
-    IssueFill(m, o);
+    pick := choice;
+    IssueWalk(o);
     Cycle(o);
   end;
-end;
 
-rule "cycle, issue walker"
-  WalkerMayIssue()
-==>
-var o: Op;
-begin
-  IssueWalk(o);
-  Cycle(o);
-end;
-
-rule "cycle, nothing to issue"
-  !AnyMayIssue()
-==>
-var o: Op;
-begin
-  undefine o;
-  o.op := O_NONE;
-  Cycle(o);
+  rule "cycle, nothing to issue"
+    !AnyMayIssue()
+  ==>
+  var o: Op;
+  begin
+    pick := choice;
+    undefine o;
+    o.op := O_NONE;
+    Cycle(o);
+  end;
 end;
 
 -- requesters
@@ -905,13 +1340,20 @@ ruleset p: Port; i: Slot; l: Line do
       rb[p][i].mask := AllWords();
       rb[p][i].issued := false;
       rb[p][i].wait := NO_WAIT;
+      rb[p][i].woken := false;
+      rb[p][i].parked := false;
+      rb[p][i].older := 0;
     end;
   end;
 
   rule "read arrives"
     p != WRITE_PORT & !rb[p][i].valid & Powered() & arrivals < BURST
   ==>
+  var parked: boolean;
+      older: Older;
   begin
+    parked := PARK_SAME_ID = 1 & Outstanding(l);
+    older := OlderReads(l);
     arrivals := arrivals + 1;
     rb[p][i].valid := true;
     rb[p][i].young := exists j: Slot do j != i & rb[p][j].valid endexists;
@@ -921,6 +1363,9 @@ ruleset p: Port; i: Slot; l: Line do
     rb[p][i].mask := AllWords();
     rb[p][i].issued := false;
     rb[p][i].wait := NO_WAIT;
+    rb[p][i].woken := false;
+    rb[p][i].parked := parked;
+    rb[p][i].older := older;
   end;
 end;
 
@@ -1038,8 +1483,26 @@ invariant "one matching MSHR per line"
     mshr[a].line != mshr[b].line
   endforall endforall;
 
+invariant "a blocked head holds no read back for three cycles"
+  stuck < 3;
+
+invariant "a reservation is held by a waiting request"
+  forall m: MshrId do
+    resv[m].holder = NOBODY |
+    (mshr[m].state = M_FREE &
+     (resv[m].holder != HEAD | (held > 0 & waitq[0].wait = WAIT_ANY)) &
+     (resv[m].holder != WRITER |
+      (rb[WRITE_PORT][resv[m].slot].valid & rb[WRITE_PORT][resv[m].slot].woken)))
+  endforall;
+
+invariant "one reservation per waiter"
+  forall a: MshrId do forall b: MshrId do
+    a = b | resv[a].holder = NOBODY | resv[a].holder != resv[b].holder |
+    (resv[a].holder = WRITER & resv[a].slot != resv[b].slot)
+  endforall endforall;
+
 -- Every request is accepted while memory answers. This is costly to prove,
 -- so the run checks it with shorter bursts.
 liveness "request buffers drain"
   CHECK_DRAIN = 0 |
-  forall p: Port do forall i: Slot do !rb[p][i].valid endforall endforall;
+  (held = 0 & forall p: Port do forall i: Slot do !rb[p][i].valid endforall endforall);
