@@ -8,7 +8,9 @@ design started. A second review of the plan added six cases, which are
 settled in the interface specification. The protocol models later confirmed
 several fixes. Taken out of a model, each of those rules gives a
 counterexample, which is listed beside the finding it confirms, and the model
-rules that no finding covers have a table of their own.
+rules that no finding covers have a table of their own. The review of the hit
+path under load later revised the plan, and its rows follow the second
+review.
 
 The last column names the top-level tests (from the test list), the unit
 tests and the model runs that cover each case. A test marked as a known
@@ -266,6 +268,95 @@ Second review
      - ``sr6_burst_interleave``, ``load_80`` (known failure), the
        hit-passes-miss check of the port unit testbench.
 
+Hit path under load
+-------------------
+
+The 40-cycle hit bound was missed (78 cycles in the mixed phase, 204 in the
+miss-heavy phase and 154 with small caps), because all of a port's
+request-buffer entries in a bank could hold misses waiting for an MSHR, and
+the issue stage and return path served by round robin. The plan was revised
+with separate read and write entries, a read wait queue per bank, same-ID
+parking at the port and oldest-first service, and the revision was reviewed
+again by reading the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - HR-1
+     - All four ports send a full-line write to one bank in the same cycle.
+       A 1R1W RAM of write entries takes one of them, and the crossbar must
+       not stall.
+     - serious
+     - Each port has its own write-entry store in each bank (2,304 bits of
+       flops). Read entries hold no data.
+     - ``hr1_all_ports_one_bank``.
+   * - HR-2
+     - In the miss-heavy phase both banks' queue heads and the waiting
+       writes race for one freed MSHR, and the losers repeat their lookups,
+       which pushes a bank toward one operation per cycle.
+     - serious
+     - A freed MSHR is reserved for exactly one waiter, the oldest, which
+       issues once and takes it. The budget was recomputed with the repeated
+       lookups.
+     - ``hr2_mshr_reservation``, ``load_80`` (miss-heavy phase, bank
+       utilization and repeated lookups), ``model_oldest_waiter``. Pipeline
+       model, rule ``RESERVE_FREED_MSHR`` (case 24).
+   * - HR-3
+     - A port's outstanding misses keep response space in a bank, so its
+       next hit there waits for a fill.
+     - serious
+     - A read takes response space at issue and returns it in S1 unless it
+       hits, because MSHR responses have a queue of their own. The design
+       already did so, and the plan now says it.
+     - ``hr3_misses_then_hit``, ``load_80``.
+   * - HR-4
+     - The 40-cycle bound relied on an average R-channel wait. An unpaced
+       burst of 21 lines in six cycles makes a later hit wait 45 cycles.
+     - serious
+     - The load is paced. A port offers its next read of n lines 2.5 n
+       cycles after the previous read (writes alike), with n, address and ID
+       random. R serves the oldest first. The bound is kept.
+     - ``load_80`` (R-channel share of the worst hit's wait),
+       ``idle_hit_latency``.
+   * - HR-5
+     - A read from the wait queue misses on a line whose partial write-back
+       entry was left by a fill error, and copies stale bytes as a whole
+       line.
+     - serious
+     - Already excluded by the SR-3 rule (no copy from a partial entry, the
+       fill waits for that entry's B). The plan now says so.
+     - ``sr3_fill_error_partial_entry``, ``hr5_queue_fill_error_partial``.
+   * - HR-6
+     - A same-ID parking check in a stage of its own adds a cycle to the idle
+       hit.
+     - minor
+     - The check runs beside the window match, with a bypass for the
+       previous cycle's line request.
+     - ``idle_hit_latency`` (10 cycles), ``load_80``.
+   * - HR-7
+     - A queue head waiting for one full MSHR holds back every read miss of
+       its bank for a fill time while other MSHRs are free.
+     - minor
+     - Such a head goes back to the tail.
+     - ``hr7_head_rotation``, ``model_head_rotation``. Pipeline model, rule
+       ``HEAD_ROTATES`` (case 25).
+   * - HR-8
+     - The S1 rule that sends reads into a non-empty queue also sends its own
+       head back, so the head never allocates.
+     - minor
+     - The head is exempt.
+     - ``hr8_head_exempt``, ``model_head_exempt``, and the other wait-queue
+       tests (``bankmap_reads_queued``, ``reset_reads_queued``,
+       ``queue_largest``). Both models, rule ``HEAD_EXEMPT`` (cases 17 and
+       21). The assertion planned for it must let a reserved head hit or
+       merge instead (see PM-7).
+
 Protocol model rules
 --------------------
 
@@ -321,3 +412,40 @@ rule.
        earlier operations on it have made their last array write.
      - Pipeline model, rule ``SET_BUSY`` (case 14). ``dr_model_14`` (not
        written yet).
+   * - PM-5
+     - Two reads with one ARID to line X. The older finds X's miss full and
+       waits in the queue. The fill installs X, the younger hits it, and a
+       write from another port then lands on X before the older read is
+       looked up again. The older read returns the newer line.
+     - serious
+     - The port parks a read whose ARID has an older read outstanding to the
+       same line until that read's first beat has arrived.
+     - ``model_park_same_id``, ``same_id_line_write_between``. Both models,
+       rule ``PARK_SAME_ID`` (cases 15 and 20).
+   * - PM-6
+     - A read waits in the queue behind a blocked head, and a new read of
+       the same bank takes a free MSHR ahead of it.
+     - minor
+     - While the queue holds a read, every read that needs a new MSHR joins
+       it.
+     - ``model_queue_order``. Both models, rule
+       ``QUEUE_KEEPS_ORDER`` (cases 16 and 22).
+   * - PM-7
+     - A freed MSHR is reserved for the queue head, but a write allocated
+       the head's line in the meantime, so the head merges instead. The
+       reservation stays on a request that no longer waits, and the MSHR is
+       lost to everyone else.
+     - serious
+     - The reservation passes at once to the next oldest waiter, or the
+       MSHR is left free.
+     - ``model_pass_on``. Message model, rule ``RESERVATION_PASSES_ON``
+       (case 18).
+   * - PM-8
+     - A read enters the queue behind a blocked head while MSHRs are free.
+       The head leaves once its line is installed, and nothing frees after
+       that, so a head that waits only for a reservation waits for ever.
+     - serious
+     - The head waiting for any MSHR issues when one is free for it, reserved
+       for it or free of reservations.
+     - ``model_head_sees_free``. Both models, rule
+       ``HEAD_SEES_FREE`` (cases 19 and 23).

@@ -232,11 +232,22 @@ return data from the same point in slice order.
 
 R beats follow these ordering rules:
 
-- Bursts with the same ARID return in AR order, across slices.
+- Bursts with the same ARID return in AR order, across slices, and their
+  line pieces of one line take their places in slice order in AR order.
 - Bursts with different ARIDs may return in any order.
 - Beats of different ARIDs may interleave between two line pieces of a
   burst. The beats of one line piece are never split by another burst.
 - RLAST marks the last beat of each burst.
+
+The slice may serve the reads of one line out of arrival order (see Where
+requests meet), so the port keeps same-ID reads of one line in order itself.
+A line piece whose ARID has an older read outstanding to the same line, other
+than a piece of its own burst, is parked at the port and sent to the slice
+only once the first beat of that older read has arrived. A parked piece
+holds up no other read. For example, port 1 reads line X with ID 5 while X's
+miss can take no more requests, so the read waits in the slice. A second
+read of X with ID 5 is parked. If it were sent, it could hit once X is
+installed and return X before a write that the first read then sees.
 
 Interleaving lets a hit return while another ID's burst waits for a missing
 line. For example, port 0 reads 128 bytes with ID 1 whose first line hits and
@@ -797,11 +808,14 @@ Where requests meet
 -------------------
 
 The slice of a line is the point of serialization for it. A line piece takes
-its place in slice order when the slice's lookup settles it, which means it
-hits, merges into a miss in flight, or allocates an MSHR. A write is accepted
-at that point, and its B can follow. A piece that has to wait (for a free
-MSHR, or behind a miss that holds reads) has no place yet and takes one when
-it is looked up again. Every line piece is performed at its slice as one
+its place in slice order in the cycle that the slice's lookup accepts it,
+which means it hits, merges into a miss in flight, or allocates an MSHR. A
+write is accepted at that point, and its B can follow. A piece that has to
+wait has no place yet and takes one when it is looked up again. A write
+waits in its request buffer. A read waits in a read wait queue of its bank
+when it finds no MSHR it may take, or finds its line's miss holding four
+merged requests already, and while that queue holds a read every read that
+needs a new MSHR joins it behind. The queue never fills. Every line piece is performed at its slice as one
 atomic step, so a read never returns half of a write's line piece. Lines of
 one burst are performed separately. The table gives the outcome wherever
 requests meet, and where it says the order is free, the reference model
@@ -818,9 +832,11 @@ accepts either order and nothing else.
        each seeing all the earlier ones, and two writes leave the bytes of
        whichever it performed last.
    * - One port, two requests to one line
-     - Writes are performed in AW order and reads in AR order. A read and a
-       write are in a free order unless the write's B came before the read's
-       AR handshake.
+     - Writes are performed in AW order. Reads with the same ARID are
+       performed in AR order, because the port parks the younger one.
+       Reads with different ARIDs, and the two pieces of one line in a WRAP
+       burst, are in a free order. A read and a write are in a free order
+       unless the write's B came before the read's AR handshake.
    * - A read and a write of one line from different ports
      - The order is free. The read sees the write if the write's B was
        received before the read's AR handshake, and does not see it if the
@@ -842,8 +858,21 @@ accepts either order and nothing else.
        write-back buffer or reads memory after the write's B, as the memory
        port rules say.
    * - More misses than MSHRs
-     - The extra requests wait in their request buffers. Hits and requests
-       to other lines of the same port pass them.
+     - Extra writes wait in their request buffers and extra reads in their
+       bank's wait queue. Hits, and requests that merge into a miss with
+       room, pass them. A freed MSHR goes to exactly one waiter, the oldest
+       among both banks' queue heads and the writes waiting for any MSHR.
+       Reads of one bank that need a new MSHR take one in the order they
+       reach the slice. Between reads and writes, an MSHR freed while no
+       one waited may go to either.
+   * - A read and a full miss in flight on its line
+     - The read waits in the queue until that miss has answered its reads,
+       and then usually hits. Reads to other lines behind it in the queue
+       pass it when MSHRs are free.
+   * - A waiter with a freed MSHR and a new request for its line
+     - If the line was allocated in the meantime the waiter merges or hits
+       instead, and the MSHR goes to the next oldest waiter. The waiter's
+       place in slice order is where its lookup is accepted.
    * - A maintenance operation and traffic
      - Traffic continues. The operation covers what was accepted before its
        START and may or may not cover what comes after.
@@ -930,7 +959,8 @@ edge that samples A up to and including the edge that samples B.
      - at most 40 cycles
      - From the AR handshake to the first R beat of a read burst whose first
        line hits, counted only for reads whose ARID has no older read
-       outstanding on that port, RREADY held high.
+       outstanding on that port, RREADY held high. A parked read always has
+       one, so it is outside the bound.
    * - Window write acknowledge
      - at most 12 cycles
      - From the WLAST handshake to BVALID of a one-line write to a window,
@@ -948,9 +978,13 @@ edge that samples A up to and including the edge that samples B.
        60 cycles after the last W beat.
 
 At a load of L, each requester port offers L/2 lines per cycle of reads and
-L/2 lines per cycle of writes at random addresses and random IDs, with bursts
-of one or more lines. So 80% load is 0.4 lines per cycle of reads and
-0.4 of writes per port. A read counts as a hit when no fill read of its line
+L/2 lines per cycle of writes, and the load is paced. A port offers its next
+read of n lines once 2n/L cycles have passed since it offered its previous
+read, and writes alike, with n, the address and the ID drawn at random. At
+80% load a port therefore offers a read of n lines 2.5 n cycles after the
+previous one, so a burst of lines never arrives faster than the channel's
+80%. The offer time is when the burst is presented, and the wait for
+AWREADY or ARREADY does not move the next offer. A read counts as a hit when no fill read of its line
 is outstanding at its AR handshake and none is issued before its first R beat.
 
 For the completion-queue target, each of the 24 queues is a 4 KiB window of

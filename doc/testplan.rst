@@ -189,8 +189,8 @@ Protocol model cases
 
 Each counterexample of the protocol models becomes a directed test. The
 memory model's latency and backpressure are set per test so that the
-requests meet as they did in the model. None of these tests is in the test
-list yet.
+requests meet as they did in the model. The cases of the wait queue and
+parking rules are in the section above.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +249,84 @@ list yet.
    * - ``dr_model_14``
      - A read hit followed in the next cycle by a partial write to the same
        line from another port. The read returns the line before the write.
+
+Wait queue and hit path under load
+----------------------------------
+
+These tests cover the read wait queue, the reservation of freed MSHRs and
+the port's parking of same-ID reads. The ``model_`` tests are the
+counterexamples of the protocol models' queue rules (cases 15 to 25 of the
+models' README). A fill read's cycle on the memory port tells which waiter
+got an MSHR, so most checks are on the order of those ARs. The memory model
+returns fills in request order in these tests, so MSHRs free in a known
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``hr1_all_ports_one_bank``
+     - Every port sends a full-line write to one bank in the same cycle,
+       repeatedly. No port stalls another, and every line reads back.
+   * - ``hr2_mshr_reservation``
+     - Every MSHR of a slice busy while both banks' queue heads and writes
+       wait. Each freed MSHR is taken by one waiter with one lookup.
+   * - ``hr3_misses_then_hit``
+     - Four misses of one port to one bank, then a hit of that port. The hit
+       returns within the bound while the misses are out.
+   * - ``hr5_queue_fill_error_partial``
+     - The SR-3 case with the read entering through the wait queue. It never
+       returns stale bytes with OKAY.
+   * - ``hr7_head_rotation``
+     - Six reads to one line, then misses to other lines of the same bank.
+       The misses allocate at once.
+   * - ``hr8_head_exempt``
+     - A head with a reserved MSHR allocates it although the queue holds
+       other reads.
+   * - ``same_id_line_write_between``
+     - Two same-ID reads of one line with a write from another port between
+       them. The younger read never returns the line before the write when
+       the older returns it after.
+   * - ``bankmap_reads_queued``
+     - A bank map write while reads wait in the queues. The drain waits for
+       them, and they use the old map.
+   * - ``reset_reads_queued``
+     - Reset with reads in the wait queues, then an access in the first
+       cycle the ports accept.
+   * - ``queue_largest``
+     - Every port's reorder buffer full of reads that queue in one bank. The
+       queue never refuses one, and all return.
+   * - ``model_park_same_id``
+     - The line's miss is made full (a 16-byte write miss and four merged
+       reads), then two reads with ARID 0x2a of that line from one port, and
+       after the fill a full-line write from another port. The younger read
+       never returns the line before the write while the older returns the
+       line after it, and the merged reads return the line before the write.
+   * - ``model_head_rotation``
+     - A read queued behind its line's full miss, then four misses to other
+       lines of the same bank with a 400-cycle memory. Every miss's fill
+       read leaves before the blocking line's fill returns.
+   * - ``model_head_exempt``
+     - All 32 MSHRs of a slice busy, then reads A and B of one bank. A's fill
+       read follows the first free and leaves before B's.
+   * - ``model_queue_order``
+     - All 32 MSHRs busy and a read queued, then a new read of the same bank
+       timed 0 to 20 cycles after the first fill returns. The queued read's
+       fill read leaves first.
+   * - ``model_oldest_waiter``
+     - All 32 MSHRs busy, then a partial write waiting for any MSHR and a
+       queued read in the other bank, in both orders. The older waiter's fill
+       read leaves first, and the write's bytes read back.
+   * - ``model_pass_on``
+     - All 32 MSHRs busy with fills returning 40 cycles apart. A partial
+       write to x waits, then read A of x and read B of y queue. A merges
+       behind the write, and B's fill read leaves before a third MSHR frees.
+   * - ``model_head_sees_free``
+     - A read queued behind a full miss, then a read of another line of the
+       bank 0 to 8 cycles later while MSHRs are free. Both complete, which
+       the watchdog checks.
 
 Feature tests
 -------------
@@ -398,7 +476,7 @@ write of that line waits for its B. The proofs are unbounded and listed with
 their configurations in ``formal/README.rst``. Ordering in the reorder buffer
 and MSHR and write-back buffer ownership are not proved yet and are checked
 only by simulation. The protocol models run through ``make model`` outside
-CI.
+CI, with the wait queue, MSHR reservations and same-ID parking included.
 
 Cover points
 ------------
@@ -423,6 +501,26 @@ Cover points
      - A request waits because every MSHR is busy.
    * - ``mshr_merge_full``
      - A request waits because its MSHR holds four merged requests.
+   * - ``queue_enter_no_mshr``, ``queue_enter_merge_full``,
+       ``queue_enter_behind``
+     - A read enters its bank's wait queue because no MSHR was free, because
+       its line's MSHR was full, or because the queue held a read.
+   * - ``queue_head_allocate``, ``queue_head_hit``, ``queue_head_merge``
+     - The queue head is accepted by allocating, hitting or merging.
+   * - ``queue_head_rotate``
+     - A blocked head goes to the tail.
+   * - ``queue_depth_16``, ``queue_depth_64``
+     - A bank's wait queue holds 16, or 64, reads.
+   * - ``reserve_to_head``, ``reserve_to_write``, ``reserve_other_bank``
+     - A freed MSHR is reserved for a queue head, for a waiting write, or
+       for a waiter of the other bank.
+   * - ``reserve_pass_on``
+     - A reserved waiter hits or merges, and its reservation passes on.
+   * - ``head_takes_unreserved``
+     - A queue head takes an MSHR that was free without a reservation.
+   * - ``park_same_id``, ``park_release``
+     - A read is parked at the port behind a same-ID read of its line, and
+       is released by that read's first beat.
    * - ``copy_from_writeback``
      - A miss copies its fill from a write-back entry with a full mask.
    * - ``wait_partial_writeback``
