@@ -48,6 +48,8 @@ class hyd_req_bfm;
   longint hit_wait_sum;
   longint hit_wait_max;
   longint hit_over_limit;
+  bit keep_hits;
+  hyd_axi_txn hits[$];
   longint first_accept = -1;
   longint last_progress;
 
@@ -92,6 +94,7 @@ class hyd_req_bfm;
     hit_wait_sum = 0;
     hit_wait_max = 0;
     hit_over_limit = 0;
+    hits.delete();
   endfunction
 
   // Forget everything in flight; the port is reset with the cache
@@ -299,6 +302,7 @@ class hyd_req_bfm;
           hit_wait_sum += wait_cycles;
           if (wait_cycles > hit_wait_max) hit_wait_max = wait_cycles;
           if (wait_cycles > MaxHitWait) hit_over_limit++;
+          if (keep_hits) hits.push_back(t);
         end
       end
     end

@@ -59,17 +59,41 @@ class hyd_test_dr04_wrap_offsets extends hyd_test_random_traffic;
   endfunction
 endclass
 
+// Keeps the probes' cycle count in step with the testbench's. It is set after the agents have
+// sampled, so an event seen by a probe at the next rising edge carries the agents' number.
+task automatic hyd_probe_clock(hyd_env env);
+  fork
+    forever begin
+      @(negedge env.ctrl.clk_i);
+      #1.1;
+      hyd_perf_probe_pkg::now = tb_cycle - 1;
+    end
+  join_none
+endtask
+
+// Lines of a request as the load offered it, in half cycles of the pacing rule
+typedef struct {
+  longint due;
+  longint cycle;
+  int unsigned lines;
+} hyd_offer_t;
+
 class hyd_test_load_80 extends hyd_test_base;
+  localparam int unsigned WorstHits = 10;
+
   int unsigned warm_lines = 8192;
   int unsigned phase_a_cycles = 12000;
   int unsigned phase_b_cycles = 6000;
-  int unsigned rd_credit[NumReq];
-  int unsigned wr_credit[NumReq];
+  longint rd_due[NumReq];
+  longint wr_due[NumReq];
   int unsigned rd_next[NumReq];
   int unsigned wr_next[NumReq];
   longint rd_lines[NumReq];
   longint wr_lines[NumReq];
+  hyd_offer_t rd_offers[NumReq][$];
+  hyd_offer_t wr_offers[NumReq][$];
   longint dropped;
+  int unsigned untraced;
 
   function new(hyd_env e);
     super.new(e);
@@ -100,36 +124,169 @@ class hyd_test_load_80 extends hyd_test_base;
     return t;
   endfunction
 
+  // One request of n lines is due 2.5 n cycles after the previous one of its kind
+  function void offer_one(int p, bit is_write, int unsigned cold_percent);
+    hyd_offer_t o;
+    o.lines = is_write ? wr_next[p] : rd_next[p];
+    o.due   = is_write ? wr_due[p] : rd_due[p];
+    o.cycle = -1;
+    if ((is_write ? env.req[p].aw_q.size() : env.req[p].ar_q.size()) < 64) begin
+      hyd_axi_txn t;
+      t = load_txn(is_write, o.lines, cold_percent);
+      env.req[p].push(t);
+      o.cycle = t.t_queued;
+      o.lines = t.beats() / 2;
+      if (is_write) wr_lines[p] += o.lines;
+      else rd_lines[p] += o.lines;
+    end else begin
+      dropped++;
+    end
+    if (is_write) begin
+      wr_offers[p].push_back(o);
+      wr_next[p] = draw_lines();
+      wr_due[p] += 5 * wr_next[p];
+    end else begin
+      rd_offers[p].push_back(o);
+      rd_next[p] = draw_lines();
+      rd_due[p] += 5 * rd_next[p];
+    end
+  endfunction
+
   // Each port offers 0.4 lines per cycle of reads and of writes
   task offer(int unsigned cycles, int unsigned cold_read_percent, int unsigned cold_write_percent);
+    longint start;
+    start = tb_cycle;
+    for (int p = 0; p < NumReq; p++) begin
+      rd_due[p] = 2 * start + 5 * rd_next[p];
+      wr_due[p] = 2 * start + 5 * wr_next[p];
+    end
     repeat (cycles) begin
       env.wait_cycles(1);
       for (int p = 0; p < NumReq; p++) begin
-        rd_credit[p] += 4;
-        wr_credit[p] += 4;
-        if (rd_credit[p] >= 10 * rd_next[p]) begin
-          rd_credit[p] -= 10 * rd_next[p];
-          if (env.req[p].ar_q.size() < 64) begin
-            env.req[p].push(load_txn(0, rd_next[p], cold_read_percent));
-            rd_lines[p] += rd_next[p];
-          end else begin
-            dropped++;
-          end
-          rd_next[p] = draw_lines();
-        end
-        if (wr_credit[p] >= 10 * wr_next[p]) begin
-          wr_credit[p] -= 10 * wr_next[p];
-          if (env.req[p].aw_q.size() < 64) begin
-            env.req[p].push(load_txn(1, wr_next[p], cold_write_percent));
-            wr_lines[p] += wr_next[p];
-          end else begin
-            dropped++;
-          end
-          wr_next[p] = draw_lines();
-        end
+        if (2 * tb_cycle >= rd_due[p]) offer_one(p, 0, cold_read_percent);
+        if (2 * tb_cycle >= wr_due[p]) offer_one(p, 1, cold_write_percent);
       end
     end
+    for (int p = 0; p < NumReq; p++) begin
+      check_pacing("read", p, rd_offers[p]);
+      check_pacing("write", p, wr_offers[p]);
+      rd_offers[p].delete();
+      wr_offers[p].delete();
+    end
   endtask
+
+  // Each request reaches its agent in the first cycle at or after the time the rule gives it.
+  // A request that found the agent's queue full is dropped, but keeps its place in the pacing.
+  function void check_pacing(string kind, int p, ref hyd_offer_t offers[$]);
+    int unsigned late;
+    longint gap_half;
+    late = 0;
+    for (int i = 0; i < offers.size(); i++) begin
+      if (offers[i].cycle >= 0 &&
+          (2 * offers[i].cycle < offers[i].due || 2 * (offers[i].cycle - 1) >= offers[i].due)) begin
+        late++;
+      end
+      if (i == 0) continue;
+      gap_half = offers[i].due - offers[i-1].due;
+      if (gap_half != 5 * offers[i].lines) begin
+        tb_error($sformatf(
+                 "load pacing: port %0d %s offer %0d of %0d lines came %0.1f cycles after the previous one",
+                 p,
+                 kind,
+                 i,
+                 offers[i].lines,
+                 real'(gap_half) / 2.0
+                 ));
+        return;
+      end
+    end
+    if (late > 0) begin
+      tb_error($sformatf("load pacing: %0d %s offers of port %0d missed their cycle", late, kind, p));
+    end
+  endfunction
+
+  // Cycles of each stage of one hit's first line
+  function void report_hit(int rank, hyd_axi_txn t);
+    hyd_perf_probe_pkg::hyd_read_trace_t r;
+    if (!hyd_perf_probe_pkg::find_read(t.port, longint'(t.first_line()), t.t_ax, t.t_first_r, r) ||
+        r.slice_in < 0 || r.issue_last < 0 || r.rsp_push < 0 || r.slice_out < 0 || r.port_in < 0) begin
+      untraced++;
+      tb_error($sformatf("hit %0d (wait %0d) was not seen at every stage: %s", rank,
+                         t.t_first_r - t.t_ax, t.describe()));
+      return;
+    end
+    tb_info($sformatf(
+            "hit %0d wait %0d: port %0d, crossbar %0d, issue wait %0d (%0d lookups), pipeline %0d, response queue %0d, return %0d, R channel %0d%s (port %0d id %0h line %010h)",
+            rank,
+            t.t_first_r - t.t_ax,
+            r.port_out - t.t_ax,
+            r.slice_in - r.port_out,
+            r.issue_last - r.slice_in,
+            r.issues,
+            r.rsp_push - r.issue_last,
+            r.slice_out - r.rsp_push,
+            r.port_in - r.slice_out,
+            t.t_first_r - r.port_in,
+            r.from_mshr ? ", answered by an MSHR" : "",
+            t.port,
+            t.id,
+            {t.first_line(), 6'b0}
+            ));
+  endfunction
+
+  function void report_worst_hits(string phase);
+    hyd_axi_txn all[$];
+    for (int p = 0; p < NumReq; p++) all = {all, env.req[p].hits};
+    all.rsort() with (item.t_first_r - item.t_ax);
+    tb_info($sformatf("load %s: stages of the %0d worst hits, in cycles", phase, WorstHits));
+    for (int i = 0; i < all.size() && i < WorstHits; i++) report_hit(i + 1, all[i]);
+  endfunction
+
+  // Issues per cycle in each bank, with lookups repeated for the same request counted apart
+  function void report_banks(string phase, real busiest);
+    real worst_repeat;
+    worst_repeat = 0.0;
+    foreach (hyd_perf_probe_pkg::window_cycles[bank]) begin
+      longint cycles;
+      longint issues;
+      longint read_first;
+      longint read_repeat;
+      longint write_first;
+      longint write_repeat;
+      longint fills;
+      cycles = hyd_perf_probe_pkg::window_cycles[bank];
+      issues = hyd_perf_probe_pkg::issue_cycles[bank];
+      read_first = probe_count(hyd_perf_probe_pkg::read_first, bank);
+      read_repeat = probe_count(hyd_perf_probe_pkg::read_repeat, bank);
+      write_first = probe_count(hyd_perf_probe_pkg::write_first, bank);
+      write_repeat = probe_count(hyd_perf_probe_pkg::write_repeat, bank);
+      fills = probe_count(hyd_perf_probe_pkg::fill_issues, bank);
+      if (cycles == 0) continue;
+      if (real'(read_repeat + write_repeat) / real'(cycles) > worst_repeat) begin
+        worst_repeat = real'(read_repeat + write_repeat) / real'(cycles);
+      end
+      tb_info($sformatf(
+              "load %s bank %s: %0.3f issues per cycle; reads %0.3f first and %0.3f repeated, writes %0.3f first and %0.3f repeated, fill passes %0.3f, other %0.3f",
+              phase,
+              bank,
+              real'(issues) / real'(cycles),
+              real'(read_first) / real'(cycles),
+              real'(read_repeat) / real'(cycles),
+              real'(write_first) / real'(cycles),
+              real'(write_repeat) / real'(cycles),
+              real'(fills) / real'(cycles),
+              real'(issues - read_first - read_repeat - write_first - write_repeat - fills) /
+                  real'(cycles)
+              ));
+    end
+    tb_measure(phase == "mixed" ? "bank_utilization_max" :
+                   $sformatf("bank_utilization_max_%s", phase), busiest, "");
+    tb_measure($sformatf("repeated_lookups_per_cycle_max_%s", phase), worst_repeat, "");
+  endfunction
+
+  function longint probe_count(ref longint counts[string], input string bank);
+    return counts.exists(bank) ? counts[bank] : 0;
+  endfunction
 
   function void report(string phase);
     longint worst;
@@ -138,6 +295,7 @@ class hyd_test_load_80 extends hyd_test_base;
     worst  = 0;
     hits   = 0;
     misses = 0;
+    report_worst_hits(phase);
     for (int p = 0; p < NumReq; p++) begin
       tb_measure($sformatf("max_hit_wait_80pct_%s_port%0d", phase, p),
                  real'(env.req[p].hit_wait_max), "cycles");
@@ -164,8 +322,10 @@ class hyd_test_load_80 extends hyd_test_base;
 
   task body();
     longint start;
+    real busiest;
     env.set_latency(60);
     wait_ready();
+    hyd_probe_clock(env);
     fp.hot_span = 64 * warm_lines;
 
     // Warm the hot lines with full-line writes
@@ -180,14 +340,17 @@ class hyd_test_load_80 extends hyd_test_base;
     env.wait_ports_idle();
     foreach (env.req[p]) begin
       env.req[p].clear_figures();
+      env.req[p].keep_hits = 1;
       rd_next[p] = draw_lines();
       wr_next[p] = draw_lines();
     end
 
     start = tb_cycle;
+    hyd_perf_probe_pkg::trace_start();
     hyd_perf_probe_pkg::window_start();
     offer(phase_a_cycles, 10, 10);
-    tb_measure("bank_utilization_max", hyd_perf_probe_pkg::bank_utilization_max(), "");
+    busiest = hyd_perf_probe_pkg::bank_utilization_max();
+    report_banks("mixed", busiest);
     env.wait_ports_idle();
     for (int p = 0; p < NumReq; p++) begin
       tb_measure($sformatf("load_read_lines_per_cycle_port%0d", p),
@@ -199,7 +362,11 @@ class hyd_test_load_80 extends hyd_test_base;
 
     // Miss-heavy phase: most reads go to cold pages and a slower memory keeps the MSHRs full
     env.set_latency(150);
+    hyd_perf_probe_pkg::trace_start();
+    hyd_perf_probe_pkg::window_start();
     offer(phase_b_cycles, 60, 30);
+    busiest = hyd_perf_probe_pkg::bank_utilization_max();
+    report_banks("miss_heavy", busiest);
     env.wait_ports_idle();
     report("miss_heavy");
     tb_measure("load_requests_not_accepted", real'(dropped), "requests");
