@@ -194,9 +194,8 @@ class hyd_test_hr1_all_ports_one_bank extends hyd_test_hitpath_base;
       b = (round / NumSlices) % BanksPerSlice;
       one_line = chance(25);
       for (int p = 0; p < NumReq; p++) begin
-        hyd_axi_txn w;
-        w = write_id(p, pool[s][b][one_line ? round % PoolLines : (p + round) % PoolLines],
-                     8'(round % 8));
+        void'(write_id(p, pool[s][b][one_line ? round % PoolLines : (p + round) % PoolLines],
+                       8'(round % 8)));
         if (chance(50)) begin
           void'(read_id(p, pool[s][b][$urandom_range(PoolLines - 1, 0)], 8'(8 + round % 8)));
         end
