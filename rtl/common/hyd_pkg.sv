@@ -341,10 +341,19 @@ package hyd_pkg;
     logic [LineAddrWidth-1:0] line;
   } hyd_err_event_t;
 
+  // Event counts that a slice reports each cycle
+  localparam int unsigned NumErrKinds = 5;
+  localparam int unsigned SliceErrSources = 2 * BanksPerSlice;
+  localparam int unsigned SliceReadCountWidth = $clog2(BanksPerSlice + 1);
+  localparam int unsigned SliceErrCountWidth = $clog2(SliceErrSources + 1);
+
+  // Entry n of err_count counts the hyd_err_kind_e value n + 1, and err is the
+  // lowest-numbered source's event of the same cycle, for the first-error log
   typedef struct packed {
     hyd_part_count_t [NumPartitions-1:0] count;
-    logic [NumPartitions-1:0] read_hit;
-    logic [NumPartitions-1:0] read_miss;
+    logic [NumPartitions-1:0][SliceReadCountWidth-1:0] read_hit;
+    logic [NumPartitions-1:0][SliceReadCountWidth-1:0] read_miss;
+    logic [NumErrKinds-1:0][SliceErrCountWidth-1:0] err_count;
     hyd_err_event_t err;
     logic init_done;
     logic idle;

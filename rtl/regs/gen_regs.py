@@ -205,11 +205,44 @@ def write_sv(registers):
                     f"{field.width}'d{value};"
                 )
         out.append("")
+    out += map_tables(registers)
     if functions:
         out.append("  // Build-dependent reset values")
         out += functions
     out.append("endpackage")
     return "\n".join(out) + "\n"
+
+
+def sv_list(items):
+    lines, line = [], "      "
+    for item in items:
+        if len(line) + len(item) + 2 > 100:
+            lines.append(line.rstrip())
+            line = "      "
+        line += item + ", "
+    lines.append(line.rstrip().rstrip(","))
+    return lines
+
+
+# Registers in map order, for the decoder of the register block
+def map_tables(registers):
+    out = ["  // Every register in map order", f"  localparam int unsigned NumRegs = {len(registers)};"]
+    tables = (
+        ("logic [RegAddrWidth-1:0]", "RegOffsets", [f"12'h{r.offset:03x}" for r in registers]),
+        ("int unsigned", "RegCounts", [str(r.count) for r in registers]),
+        ("int unsigned", "RegStrideLog2", [str(r.stride.bit_length() - 1) for r in registers]),
+        (
+            "bit",
+            "RegWritable",
+            [f"1'b{int(any(f.access != 'RO' for f in r.fields))}" for r in registers],
+        ),
+    )
+    for kind, name, items in tables:
+        out.append(f"  localparam {kind} {name}[NumRegs] = '{{")
+        out += sv_list(items)
+        out.append("  };")
+    out.append("")
+    return out
 
 
 # C header

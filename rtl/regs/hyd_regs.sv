@@ -2,9 +2,8 @@
 // Every transfer passes a read cycle that decodes the address and registers the
 // current value, a check cycle that merges the byte strobes and applies the write
 // rules, and a response cycle that drives PREADY and PSLVERR and commits the write.
-// A bank map write holds the requester ports and waits for the block to drain
-// before it commits, and a dirty cap write is applied at once and checked against
-// the slices' dirty counts once traffic decided under the old cap has settled.
+// The register groups live in their own modules, and a bank map or dirty cap
+// write holds the transfer until its drain or settling wait has ended.
 module hyd_regs #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter type apb_req_t = hyd_pkg::hyd_apb_req_t,
@@ -28,38 +27,12 @@ module hyd_regs #(
 
   localparam int unsigned NumSlices = Cfg.NumSlices;
   localparam int unsigned IndexWidth = WindowIdWidth;
-  localparam int unsigned LevelWidth = LineCountWidth + $clog2(NumSlices);
-  localparam int unsigned AddrLoWidth = MaintBaseLoAddrWidth;
-  localparam int unsigned AddrHiWidth = MaintBaseHiAddrWidth;
-  localparam int unsigned NumErrKinds = ErrCountCount;
+  localparam int unsigned ErrIndexWidth = $clog2(ErrCountCount);
 
-  // Wait after raising hold_requests before idle_i is trusted, because the
-  // accept signal of the ports is registered at the top.
-  localparam int unsigned DrainSettleCycles = 3;
   // Cycles for a new cap to reach the slices' S1 check and for every line that
   // turned dirty under the old cap to show in the slices' dirty counts.
   localparam int unsigned CapSettleCycles = 8;
-  localparam int unsigned WaitWidth = 4;
-
-  localparam int unsigned BankPosLsb[NumBankBits] = '{
-      BankmapPos0Lsb,
-      BankmapPos1Lsb,
-      BankmapPos2Lsb,
-      BankmapPos3Lsb
-  };
-  localparam int unsigned BankEnLsb[NumBankBits] = '{
-      BankmapEn0Lsb,
-      BankmapEn1Lsb,
-      BankmapEn2Lsb,
-      BankmapEn3Lsb
-  };
-  localparam int unsigned ErrStatusLsb[NumErrKinds] = '{
-      ErrStatusCorrectedLsb,
-      ErrStatusUncorrectableLsb,
-      ErrStatusTagParityLsb,
-      ErrStatusFillLsb,
-      ErrStatusWriteLsb
-  };
+  localparam int unsigned WaitWidth = $clog2(CapSettleCycles + 1);
 
   typedef enum logic [2:0] {
     StIdle,
@@ -107,16 +80,11 @@ module hyd_regs #(
   } sel_e;
 
   function automatic logic array_hit(logic [RegAddrWidth-1:0] addr, logic [RegAddrWidth-1:0] offset,
-                                     int unsigned count, int unsigned stride);
+                                     int unsigned count, int unsigned stride_log2);
     logic [RegAddrWidth-1:0] rel;
     rel = addr - offset;
-    return (addr >= offset) && (rel < RegAddrWidth'(count * stride)) &&
-        ((rel & RegAddrWidth'(stride - 1)) == '0);
-  endfunction
-
-  function automatic logic [IndexWidth-1:0] array_index(
-      logic [RegAddrWidth-1:0] addr, logic [RegAddrWidth-1:0] offset, int unsigned shift);
-    return IndexWidth'((addr - offset) >> shift);
+    return (addr >= offset) && (rel < RegAddrWidth'(count << stride_log2)) &&
+        ((rel & RegAddrWidth'((1 << stride_log2) - 1)) == '0);
   endfunction
 
   // Transfer state
@@ -131,18 +99,27 @@ module hyd_regs #(
   logic [RegDataWidth-1:0] value_q;
   logic [RegDataWidth-1:0] ones_q;
   logic err_q;
-  logic [NumSlices-1:0][LineCountWidth-1:0] level_q;
   logic [WaitWidth-1:0] wait_q;
-  logic idle_seen_q;
-  logic hold_q;
 
-  // Configuration held here
-  hyd_bankmap_t bankmap_q;
-  logic [MaxReqPorts-1:0][PartIdWidth-1:0] default_part_q;
-  hyd_maint_cmd_t maint_q;
-  hyd_inject_cmd_t inject_q;
-
-  // Sub-block state
+  // Group outputs
+  logic [RegDataWidth-1:0] ports_word;
+  logic [RegDataWidth-1:0] maint_word;
+  logic [RegDataWidth-1:0] err_word;
+  logic [RegDataWidth-1:0] part_word;
+  logic [RegDataWidth-1:0] window_word;
+  logic [RegDataWidth-1:0] counter_word;
+  logic [RegDataWidth-1:0] level_word;
+  logic ports_err;
+  logic maint_err;
+  logic inject_err;
+  logic window_err;
+  logic drain_done;
+  logic drain_reject;
+  logic hold;
+  hyd_bankmap_t bankmap;
+  logic [MaxReqPorts-1:0][PartIdWidth-1:0] default_part;
+  hyd_maint_cmd_t maint_cmd;
+  hyd_inject_cmd_t inject;
   hyd_part_cfg_t [NumPartitions-1:0] part_cfg;
   hyd_window_cfg_t [NumWindows-1:0] window_cfg;
   logic maint_busy;
@@ -152,106 +129,29 @@ module hyd_regs #(
   logic flush_rise;
   logic power_fail_seen;
   logic power_fail_rise;
-  logic [NumErrKinds-1:0] err_status;
-  hyd_err_event_t err_log;
-  logic [NumErrKinds-1:0][CounterWidth-1:0] err_count;
-  logic [RegDataWidth-1:0] irq_enable;
-  logic [RegDataWidth-1:0] irq_status;
-  logic [NumPartitions-1:0][CounterWidth-1:0] hit_count;
-  logic [NumPartitions-1:0][CounterWidth-1:0] miss_count;
 
-  // Address decode
+  // Address decode, sel_e lists the registers in map order
   sel_e decode_sel;
   logic [IndexWidth-1:0] decode_index;
 
   always_comb begin
     decode_sel   = SelNone;
     decode_index = '0;
-    if (addr_q == IdOffset) decode_sel = SelId;
-    if (addr_q == VersionOffset) decode_sel = SelVersion;
-    if (addr_q == Geometry0Offset) decode_sel = SelGeometry0;
-    if (addr_q == Geometry1Offset) decode_sel = SelGeometry1;
-    if (addr_q == BankmapOffset) decode_sel = SelBankmap;
-    if (addr_q == MaintCmdOffset) decode_sel = SelMaintCmd;
-    if (addr_q == MaintStatusOffset) decode_sel = SelMaintStatus;
-    if (addr_q == MaintBaseLoOffset) decode_sel = SelMaintBaseLo;
-    if (addr_q == MaintBaseHiOffset) decode_sel = SelMaintBaseHi;
-    if (addr_q == MaintLimitLoOffset) decode_sel = SelMaintLimitLo;
-    if (addr_q == MaintLimitHiOffset) decode_sel = SelMaintLimitHi;
-    if (addr_q == ErrStatusOffset) decode_sel = SelErrStatus;
-    if (addr_q == ErrLogInfoOffset) decode_sel = SelErrLogInfo;
-    if (addr_q == ErrLogAddrLoOffset) decode_sel = SelErrLogAddrLo;
-    if (addr_q == ErrLogAddrHiOffset) decode_sel = SelErrLogAddrHi;
-    if (addr_q == ErrInjectOffset) decode_sel = SelErrInject;
-    if (addr_q == IrqEnableOffset) decode_sel = SelIrqEnable;
-    if (addr_q == IrqStatusOffset) decode_sel = SelIrqStatus;
+    for (int unsigned n = 0; n < NumRegs; n++) begin
+      if (array_hit(addr_q, RegOffsets[n], RegCounts[n], RegStrideLog2[n])) begin
+        decode_sel   = sel_e'(n + 1);
+        decode_index = IndexWidth'((addr_q - RegOffsets[n]) >> RegStrideLog2[n]);
+      end
+    end
 
     // Only the build's requester ports have a default partition register
-    if (array_hit(addr_q, DefaultPartOffset, Cfg.NumReqPorts, DefaultPartStride)) begin
-      decode_sel   = SelDefaultPart;
-      decode_index = array_index(addr_q, DefaultPartOffset, $clog2(DefaultPartStride));
-    end
-    if (array_hit(addr_q, ErrCountOffset, ErrCountCount, ErrCountStride)) begin
-      decode_sel   = SelErrCount;
-      decode_index = array_index(addr_q, ErrCountOffset, $clog2(ErrCountStride));
-    end
-
-    if (array_hit(addr_q, PartWaysOffset, PartWaysCount, PartWaysStride)) begin
-      decode_sel   = SelPartWays;
-      decode_index = array_index(addr_q, PartWaysOffset, $clog2(PartWaysStride));
-    end
-    if (array_hit(addr_q, PartDirtyCapOffset, PartDirtyCapCount, PartDirtyCapStride)) begin
-      decode_sel   = SelPartDirtyCap;
-      decode_index = array_index(addr_q, PartDirtyCapOffset, $clog2(PartDirtyCapStride));
-    end
-    if (array_hit(addr_q, PartHighWmOffset, PartHighWmCount, PartHighWmStride)) begin
-      decode_sel   = SelPartHighWm;
-      decode_index = array_index(addr_q, PartHighWmOffset, $clog2(PartHighWmStride));
-    end
-    if (array_hit(addr_q, PartStashLimitOffset, PartStashLimitCount, PartStashLimitStride)) begin
-      decode_sel   = SelPartStashLimit;
-      decode_index = array_index(addr_q, PartStashLimitOffset, $clog2(PartStashLimitStride));
-    end
-
-    if (array_hit(addr_q, CqwinBaseLoOffset, CqwinBaseLoCount, CqwinBaseLoStride)) begin
-      decode_sel   = SelWinBaseLo;
-      decode_index = array_index(addr_q, CqwinBaseLoOffset, $clog2(CqwinBaseLoStride));
-    end
-    if (array_hit(addr_q, CqwinBaseHiOffset, CqwinBaseHiCount, CqwinBaseHiStride)) begin
-      decode_sel   = SelWinBaseHi;
-      decode_index = array_index(addr_q, CqwinBaseHiOffset, $clog2(CqwinBaseHiStride));
-    end
-    if (array_hit(addr_q, CqwinCtrlOffset, CqwinCtrlCount, CqwinCtrlStride)) begin
-      decode_sel   = SelWinCtrl;
-      decode_index = array_index(addr_q, CqwinCtrlOffset, $clog2(CqwinCtrlStride));
-    end
-
-    if (array_hit(addr_q, CntValidOffset, CntValidCount, CntValidStride)) begin
-      decode_sel   = SelCntValid;
-      decode_index = array_index(addr_q, CntValidOffset, $clog2(CntValidStride));
-    end
-    if (array_hit(addr_q, CntDirtyOffset, CntDirtyCount, CntDirtyStride)) begin
-      decode_sel   = SelCntDirty;
-      decode_index = array_index(addr_q, CntDirtyOffset, $clog2(CntDirtyStride));
-    end
-    if (array_hit(addr_q, CntStashOffset, CntStashCount, CntStashStride)) begin
-      decode_sel   = SelCntStash;
-      decode_index = array_index(addr_q, CntStashOffset, $clog2(CntStashStride));
-    end
-    if (array_hit(addr_q, CntReadHitOffset, CntReadHitCount, CntReadHitStride)) begin
-      decode_sel   = SelCntReadHit;
-      decode_index = array_index(addr_q, CntReadHitOffset, $clog2(CntReadHitStride));
-    end
-    if (array_hit(addr_q, CntReadMissOffset, CntReadMissCount, CntReadMissStride)) begin
-      decode_sel   = SelCntReadMiss;
-      decode_index = array_index(addr_q, CntReadMissOffset, $clog2(CntReadMissStride));
+    if ((decode_sel == SelDefaultPart) && (int'(decode_index) >= Cfg.NumReqPorts)) begin
+      decode_sel = SelNone;
     end
   end
 
   // Read mux
   logic [ PartIdWidth-1:0] decode_part;
-  logic [RegDataWidth-1:0] part_word;
-  logic [RegDataWidth-1:0] window_word;
   logic [RegDataWidth-1:0] read_word;
 
   assign decode_part = decode_index[PartIdWidth-1:0];
@@ -272,99 +172,17 @@ module hyd_regs #(
         read_word[Geometry1PartitionsLsb+:Geometry1PartitionsWidth] = Geometry1PartitionsReset;
         read_word[Geometry1WindowsLsb+:Geometry1WindowsWidth] = Geometry1WindowsReset;
       end
-      SelBankmap: begin
-        for (int unsigned k = 0; k < NumBankBits; k++) begin
-          read_word[BankPosLsb[k]+:BitPosWidth] = bankmap_q.position[k];
-          read_word[BankEnLsb[k]] = bankmap_q.enable[k];
-        end
-      end
-      SelDefaultPart: begin
-        read_word[DefaultPartPartLsb+:DefaultPartPartWidth] =
-            default_part_q[decode_index[PortIdWidth-1:0]];
-      end
-      SelMaintCmd: begin
-        read_word[MaintCmdOpLsb+:MaintCmdOpWidth] = maint_q.op;
-        read_word[MaintCmdScopeLsb+:MaintCmdScopeWidth] = maint_q.scope;
-        read_word[MaintCmdPartLsb+:MaintCmdPartWidth] = maint_q.part;
-      end
-      SelMaintStatus: begin
-        read_word[MaintStatusBusyLsb] = maint_busy;
-        read_word[MaintStatusDoneLsb] = maint_done;
-        read_word[MaintStatusFlushDoneLsb] = flush_done;
-        read_word[MaintStatusPowerFailLsb] = power_fail_seen;
-      end
-      SelMaintBaseLo: begin
-        read_word[MaintBaseLoAddrLsb+:AddrLoWidth] = maint_q.range_base[AddrLoWidth-1:0];
-      end
-      SelMaintBaseHi: begin
-        read_word[MaintBaseHiAddrLsb+:AddrHiWidth] =
-            maint_q.range_base[LineAddrWidth-1:AddrLoWidth];
-      end
-      SelMaintLimitLo: begin
-        read_word[MaintLimitLoAddrLsb+:AddrLoWidth] = maint_q.range_limit[AddrLoWidth-1:0];
-      end
-      SelMaintLimitHi: begin
-        read_word[MaintLimitHiAddrLsb+:AddrHiWidth] =
-            maint_q.range_limit[LineAddrWidth-1:AddrLoWidth];
-      end
-      SelErrStatus: begin
-        for (int unsigned k = 0; k < NumErrKinds; k++) begin
-          read_word[ErrStatusLsb[k]] = err_status[k];
-        end
-      end
-      SelErrLogInfo: begin
-        read_word[ErrLogInfoValidLsb] = err_log.valid;
-        read_word[ErrLogInfoKindLsb+:ErrLogInfoKindWidth] = err_log.kind;
-        read_word[ErrLogInfoSliceLsb+:ErrLogInfoSliceWidth] = err_log.slice;
-        read_word[ErrLogInfoWayLsb+:ErrLogInfoWayWidth] = err_log.way;
-        read_word[ErrLogInfoSetLsb+:ErrLogInfoSetWidth] = err_log.set;
-      end
-      SelErrLogAddrLo: begin
-        read_word[ErrLogAddrLoAddrLsb+:AddrLoWidth] = err_log.line[AddrLoWidth-1:0];
-      end
-      SelErrLogAddrHi: begin
-        read_word[ErrLogAddrHiAddrLsb+:AddrHiWidth] = err_log.line[LineAddrWidth-1:AddrLoWidth];
-      end
-      SelErrInject: begin
-        read_word[ErrInjectSliceLsb+:ErrInjectSliceWidth] = inject_q.slice;
-        read_word[ErrInjectTagLsb] = inject_q.tag_target;
-        read_word[ErrInjectDoubleLsb] = inject_q.double_bit;
-      end
-      SelErrCount: begin
-        for (int unsigned k = 0; k < NumErrKinds; k++) begin
-          if (decode_index == IndexWidth'(k)) read_word = err_count[k];
-        end
-      end
-      SelIrqEnable: read_word = irq_enable;
-      SelIrqStatus: read_word = irq_status;
+      SelBankmap, SelDefaultPart: read_word = ports_word;
+      SelMaintCmd, SelMaintStatus, SelMaintBaseLo, SelMaintBaseHi, SelMaintLimitLo, SelMaintLimitHi:
+      read_word = maint_word;
+      SelErrStatus, SelErrLogInfo, SelErrLogAddrLo, SelErrLogAddrHi, SelErrInject, SelErrCount,
+          SelIrqEnable, SelIrqStatus:
+      read_word = err_word;
       SelPartWays, SelPartDirtyCap, SelPartHighWm, SelPartStashLimit: read_word = part_word;
       SelWinBaseLo, SelWinBaseHi, SelWinCtrl: read_word = window_word;
-      SelCntReadHit: read_word = hit_count[decode_part];
-      SelCntReadMiss: read_word = miss_count[decode_part];
+      SelCntReadHit, SelCntReadMiss: read_word = counter_word;
       default: read_word = '0;
     endcase
-  end
-
-  // Per-slice line counts of the selected partition, summed in the check cycle
-  logic [NumSlices-1:0][LineCountWidth-1:0] level_d;
-  logic [LevelWidth-1:0] level_sum;
-
-  always_comb begin
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      unique case (decode_sel)
-        SelCntValid: level_d[s] = slice_status_i[s].count[decode_part].valid_lines;
-        SelCntDirty: level_d[s] = slice_status_i[s].count[decode_part].dirty_lines;
-        SelCntStash: level_d[s] = slice_status_i[s].count[decode_part].stash_lines;
-        default: level_d[s] = '0;
-      endcase
-    end
-  end
-
-  always_comb begin
-    level_sum = '0;
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      level_sum = level_sum + LevelWidth'(level_q[s]);
-    end
   end
 
   // Strobe merge
@@ -384,71 +202,10 @@ module hyd_regs #(
   // Write rules
   logic writable;
   logic rule_err;
-  logic window_err;
-  logic [MaintCmdOpWidth-1:0] new_op;
-  logic [MaintCmdScopeWidth-1:0] new_scope;
 
-  assign new_op = merged[MaintCmdOpLsb+:MaintCmdOpWidth];
-  assign new_scope = merged[MaintCmdScopeLsb+:MaintCmdScopeWidth];
+  assign writable = (sel_q != SelNone) && RegWritable[int'(sel_q)-1];
 
-  always_comb begin
-    unique case (sel_q)
-      SelNone: writable = 1'b0;
-      SelId: writable = IdWritable;
-      SelVersion: writable = VersionWritable;
-      SelGeometry0: writable = Geometry0Writable;
-      SelGeometry1: writable = Geometry1Writable;
-      SelMaintStatus: writable = MaintStatusWritable;
-      SelErrLogAddrLo: writable = ErrLogAddrLoWritable;
-      SelErrLogAddrHi: writable = ErrLogAddrHiWritable;
-      SelCntValid: writable = CntValidWritable;
-      SelCntDirty: writable = CntDirtyWritable;
-      SelCntStash: writable = CntStashWritable;
-      default: writable = 1'b1;
-    endcase
-  end
-
-  always_comb begin
-    rule_err = 1'b0;
-    unique case (sel_q)
-      SelBankmap: begin
-        for (int unsigned k = 0; k < NumBankBits; k++) begin
-          if (merged[BankEnLsb[k]] &&
-              ((merged[BankPosLsb[k]+:BitPosWidth] < BankmapPos0Min) ||
-               (merged[BankPosLsb[k]+:BitPosWidth] > BankmapPos0Max))) begin
-            rule_err = 1'b1;
-          end
-        end
-      end
-      SelMaintCmd: begin
-        if (maint_busy) rule_err = 1'b1;
-        if (new_op > MaintCmdOpFlushAll) rule_err = 1'b1;
-        if (new_scope > MaintCmdScopeRange) rule_err = 1'b1;
-        if (ones[MaintCmdStartLsb]) begin
-          if (power_fail_seen) rule_err = 1'b1;
-          if ((new_op != MaintCmdOpFlushAll) && (new_scope == MaintCmdScopeRange) &&
-              (maint_q.range_limit < maint_q.range_base)) begin
-            rule_err = 1'b1;
-          end
-        end
-      end
-      SelMaintBaseLo, SelMaintBaseHi, SelMaintLimitLo, SelMaintLimitHi: rule_err = maint_busy;
-      SelErrInject: begin
-        rule_err = (int'(merged[ErrInjectSliceLsb+:ErrInjectSliceWidth]) >= NumSlices);
-      end
-      SelWinBaseLo, SelWinBaseHi, SelWinCtrl: rule_err = window_err;
-      default: rule_err = 1'b0;
-    endcase
-  end
-
-  logic all_empty;
-
-  always_comb begin
-    all_empty = 1'b1;
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      all_empty = all_empty && slice_status_i[s].empty;
-    end
-  end
+  assign rule_err = ports_err || maint_err || inject_err || window_err;
 
   // Transfer sequence
   logic setup;
@@ -457,31 +214,31 @@ module hyd_regs #(
   logic cap_apply;
   logic cap_violation;
   logic cap_restore;
+  logic drain_start;
+  logic level_read;
 
   assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign check_err = (sel_q == SelNone) || (write_q && (!writable || rule_err));
   assign commit = (state_q == StRespond) && write_q && !err_q;
   assign cap_apply = (state_q == StCheck) && write_q && !check_err && (sel_q == SelPartDirtyCap);
   assign cap_restore = (state_q == StSettle) && (wait_q == '0) && cap_violation;
+  assign drain_start = (state_q == StCheck) && write_q && !check_err && (sel_q == SelBankmap);
+  assign level_read = (sel_q == SelCntValid) || (sel_q == SelCntDirty) || (sel_q == SelCntStash);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
-      addr_q <= '0;
+      addr_q  <= '0;
       write_q <= 1'b0;
       wdata_q <= '0;
-      strb_q <= '0;
-      sel_q <= SelNone;
+      strb_q  <= '0;
+      sel_q   <= SelNone;
       index_q <= '0;
       rdata_q <= '0;
       value_q <= '0;
-      ones_q <= '0;
-      err_q <= 1'b0;
-      level_q <= '0;
-      wait_q <= '0;
-      idle_seen_q <= 1'b0;
-      hold_q <= 1'b0;
-      bankmap_q <= '0;
+      ones_q  <= '0;
+      err_q   <= 1'b0;
+      wait_q  <= '0;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -498,7 +255,6 @@ module hyd_regs #(
           sel_q   <= decode_sel;
           index_q <= decode_index;
           rdata_q <= read_word;
-          level_q <= level_d;
           state_q <= StCheck;
         end
 
@@ -506,13 +262,10 @@ module hyd_regs #(
           value_q <= merged;
           ones_q  <= ones;
           err_q   <= check_err;
-          if ((sel_q == SelCntValid) || (sel_q == SelCntDirty) || (sel_q == SelCntStash)) begin
-            rdata_q <= RegDataWidth'(level_sum);
+          if (level_read) begin
+            rdata_q <= level_word;
           end
-          if (write_q && !check_err && (sel_q == SelBankmap)) begin
-            hold_q <= 1'b1;
-            wait_q <= WaitWidth'(DrainSettleCycles);
-            idle_seen_q <= 1'b0;
+          if (drain_start) begin
             state_q <= StDrain;
           end else if (cap_apply) begin
             wait_q  <= WaitWidth'(CapSettleCycles);
@@ -522,23 +275,9 @@ module hyd_regs #(
           end
         end
 
-        // Commit once idle_i has been high for two cycles in a row
         StDrain: begin
-          if (wait_q != '0) begin
-            wait_q <= wait_q - 1'b1;
-          end else if (!idle_i) begin
-            idle_seen_q <= 1'b0;
-          end else if (!idle_seen_q) begin
-            idle_seen_q <= 1'b1;
-          end else begin
-            if (all_empty) begin
-              for (int unsigned k = 0; k < NumBankBits; k++) begin
-                bankmap_q.enable[k]   <= value_q[BankEnLsb[k]];
-                bankmap_q.position[k] <= value_q[BankPosLsb[k]+:BitPosWidth];
-              end
-            end else begin
-              err_q <= 1'b1;
-            end
+          if (drain_done) begin
+            err_q   <= drain_reject;
             state_q <= StRespond;
           end
         end
@@ -552,9 +291,7 @@ module hyd_regs #(
           end
         end
 
-        // The ports see the new map before hold_requests falls
         StRespond: begin
-          hold_q  <= 1'b0;
           state_q <= StIdle;
         end
 
@@ -563,54 +300,152 @@ module hyd_regs #(
     end
   end
 
-  // Registers held here
-  logic start_commit;
+  // Bank map and requester ports
+  logic all_empty;
 
-  assign start_commit = commit && (sel_q == SelMaintCmd) && ones_q[MaintCmdStartLsb];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      default_part_q <= '0;
-      maint_q <= '0;
-      inject_q <= '0;
-    end else begin
-      maint_q.start <= start_commit;
-      inject_q.arm  <= commit && (sel_q == SelErrInject);
-      if (commit) begin
-        unique case (sel_q)
-          SelDefaultPart: begin
-            default_part_q[index_q[PortIdWidth-1:0]] <=
-                value_q[DefaultPartPartLsb+:DefaultPartPartWidth];
-          end
-          SelMaintCmd: begin
-            maint_q.op <= hyd_maint_op_e'(value_q[MaintCmdOpLsb+:MaintCmdOpWidth]);
-            maint_q.scope <= hyd_maint_scope_e'(value_q[MaintCmdScopeLsb+:MaintCmdScopeWidth]);
-            maint_q.part <= value_q[MaintCmdPartLsb+:MaintCmdPartWidth];
-          end
-          SelMaintBaseLo: begin
-            maint_q.range_base[AddrLoWidth-1:0] <= value_q[MaintBaseLoAddrLsb+:AddrLoWidth];
-          end
-          SelMaintBaseHi: begin
-            maint_q.range_base[LineAddrWidth-1:AddrLoWidth] <=
-                value_q[MaintBaseHiAddrLsb+:AddrHiWidth];
-          end
-          SelMaintLimitLo: begin
-            maint_q.range_limit[AddrLoWidth-1:0] <= value_q[MaintLimitLoAddrLsb+:AddrLoWidth];
-          end
-          SelMaintLimitHi: begin
-            maint_q.range_limit[LineAddrWidth-1:AddrLoWidth] <=
-                value_q[MaintLimitHiAddrLsb+:AddrHiWidth];
-          end
-          SelErrInject: begin
-            inject_q.slice <= value_q[ErrInjectSliceLsb+:ErrInjectSliceWidth];
-            inject_q.tag_target <= value_q[ErrInjectTagLsb];
-            inject_q.double_bit <= value_q[ErrInjectDoubleLsb];
-          end
-          default: ;
-        endcase
-      end
+  always_comb begin
+    all_empty = 1'b1;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      all_empty = all_empty && slice_status_i[s].empty;
     end
   end
+
+  hyd_regs_ports #(
+      .Cfg(Cfg)
+  ) u_ports (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .read_index_i       (decode_index[PortIdWidth-1:0]),
+      .read_bankmap_i     (decode_sel == SelBankmap),
+      .read_default_part_i(decode_sel == SelDefaultPart),
+      .read_word_o        (ports_word),
+      .index_i            (index_q[PortIdWidth-1:0]),
+      .bankmap_i          (sel_q == SelBankmap),
+      .default_part_i     (sel_q == SelDefaultPart),
+      .check_value_i      (merged),
+      .rule_err_o         (ports_err),
+      .commit_i           (commit),
+      .commit_value_i     (value_q),
+      .drain_start_i      (drain_start),
+      .release_i          (state_q == StRespond),
+      .idle_i             (idle_i),
+      .empty_i            (all_empty),
+      .drain_done_o       (drain_done),
+      .drain_reject_o     (drain_reject),
+      .hold_o             (hold),
+      .bankmap_o          (bankmap),
+      .default_part_o     (default_part)
+  );
+
+  // Maintenance
+  logic maint_start;
+  logic [NumSlices-1:0] slice_maint_done;
+  logic [NumSlices-1:0] slice_flush_done;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      slice_maint_done[s] = slice_status_i[s].maint_done;
+      slice_flush_done[s] = slice_status_i[s].flush_done;
+    end
+  end
+
+  hyd_regs_maint_cmd u_maint_cmd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_cmd_i     (decode_sel == SelMaintCmd),
+      .read_status_i  (decode_sel == SelMaintStatus),
+      .read_base_lo_i (decode_sel == SelMaintBaseLo),
+      .read_base_hi_i (decode_sel == SelMaintBaseHi),
+      .read_limit_lo_i(decode_sel == SelMaintLimitLo),
+      .read_limit_hi_i(decode_sel == SelMaintLimitHi),
+      .read_word_o    (maint_word),
+      .cmd_i          (sel_q == SelMaintCmd),
+      .base_lo_i      (sel_q == SelMaintBaseLo),
+      .base_hi_i      (sel_q == SelMaintBaseHi),
+      .limit_lo_i     (sel_q == SelMaintLimitLo),
+      .limit_hi_i     (sel_q == SelMaintLimitHi),
+      .check_op_i     (merged[MaintCmdOpLsb+:MaintCmdOpWidth]),
+      .check_scope_i  (merged[MaintCmdScopeLsb+:MaintCmdScopeWidth]),
+      .check_start_i  (ones[MaintCmdStartLsb]),
+      .rule_err_o     (maint_err),
+      .commit_i       (commit),
+      .commit_value_i (value_q),
+      .commit_ones_i  (ones_q),
+      .busy_i         (maint_busy),
+      .done_i         (maint_done),
+      .flush_done_i   (flush_done),
+      .power_fail_i   (power_fail_seen),
+      .start_o        (maint_start),
+      .maint_o        (maint_cmd)
+  );
+
+  hyd_regs_maint #(
+      .Cfg(Cfg)
+  ) u_maint (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (maint_start),
+      .maint_done_i     (slice_maint_done),
+      .flush_done_i     (slice_flush_done),
+      .power_fail_i     (power_fail_i),
+      .busy_o           (maint_busy),
+      .done_o           (maint_done),
+      .finish_o         (maint_finish),
+      .flush_done_o     (flush_done),
+      .flush_rise_o     (flush_rise),
+      .power_fail_o     (power_fail_seen),
+      .power_fail_rise_o(power_fail_rise)
+  );
+
+  assign flush_done_o = flush_done;
+
+  // Errors and interrupt
+  hyd_err_event_t [NumSlices-1:0] slice_err;
+  logic [NumSlices-1:0][NumErrKinds-1:0][SliceErrCountWidth-1:0] slice_err_count;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      slice_err[s] = slice_status_i[s].err;
+      slice_err_count[s] = slice_status_i[s].err_count;
+    end
+  end
+
+  hyd_regs_errors #(
+      .Cfg(Cfg)
+  ) u_errors (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .slice_err_i       (slice_err),
+      .slice_err_count_i (slice_err_count),
+      .mem_err_i         (mem_err_i),
+      .maint_done_i      (maint_finish),
+      .flush_done_i      (flush_rise),
+      .power_fail_i      (power_fail_rise),
+      .read_index_i      (decode_index[ErrIndexWidth-1:0]),
+      .read_status_i     (decode_sel == SelErrStatus),
+      .read_log_info_i   (decode_sel == SelErrLogInfo),
+      .read_log_addr_lo_i(decode_sel == SelErrLogAddrLo),
+      .read_log_addr_hi_i(decode_sel == SelErrLogAddrHi),
+      .read_inject_i     (decode_sel == SelErrInject),
+      .read_count_i      (decode_sel == SelErrCount),
+      .read_irq_enable_i (decode_sel == SelIrqEnable),
+      .read_irq_status_i (decode_sel == SelIrqStatus),
+      .read_word_o       (err_word),
+      .index_i           (index_q[ErrIndexWidth-1:0]),
+      .status_i          (sel_q == SelErrStatus),
+      .log_info_i        (sel_q == SelErrLogInfo),
+      .inject_i          (sel_q == SelErrInject),
+      .count_i           (sel_q == SelErrCount),
+      .irq_enable_i      (sel_q == SelIrqEnable),
+      .irq_status_i      (sel_q == SelIrqStatus),
+      .check_slice_i     (merged[ErrInjectSliceLsb+:ErrInjectSliceWidth]),
+      .rule_err_o        (inject_err),
+      .commit_i          (commit),
+      .commit_value_i    (value_q),
+      .commit_ones_i     (ones_q),
+      .inject_o          (inject),
+      .irq_o             (irq_o)
+  );
 
   // Partitions
   logic [NumSlices-1:0][LineCountWidth-1:0] dirty_lines;
@@ -666,86 +501,18 @@ module hyd_regs #(
       .window_o      (window_cfg)
   );
 
-  // Maintenance status
-  logic [NumSlices-1:0] slice_maint_done;
-  logic [NumSlices-1:0] slice_flush_done;
-
-  always_comb begin
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      slice_maint_done[s] = slice_status_i[s].maint_done;
-      slice_flush_done[s] = slice_status_i[s].flush_done;
-    end
-  end
-
-  hyd_regs_maint #(
-      .Cfg(Cfg)
-  ) u_maint (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (start_commit),
-      .maint_done_i     (slice_maint_done),
-      .flush_done_i     (slice_flush_done),
-      .power_fail_i     (power_fail_i),
-      .busy_o           (maint_busy),
-      .done_o           (maint_done),
-      .finish_o         (maint_finish),
-      .flush_done_o     (flush_done),
-      .flush_rise_o     (flush_rise),
-      .power_fail_o     (power_fail_seen),
-      .power_fail_rise_o(power_fail_rise)
-  );
-
-  assign flush_done_o = flush_done;
-
-  // Errors and interrupt
-  hyd_err_event_t [NumSlices-1:0] slice_err;
-  logic [NumErrKinds-1:0] status_clear;
-  logic [NumErrKinds-1:0] count_clear;
-
-  always_comb begin
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      slice_err[s] = slice_status_i[s].err;
-    end
-    for (int unsigned k = 0; k < NumErrKinds; k++) begin
-      status_clear[k] = commit && (sel_q == SelErrStatus) && ones_q[ErrStatusLsb[k]];
-      count_clear[k]  = commit && (sel_q == SelErrCount) && (index_q == IndexWidth'(k));
-    end
-  end
-
-  hyd_regs_errors #(
-      .Cfg(Cfg)
-  ) u_errors (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .slice_err_i    (slice_err),
-      .mem_err_i      (mem_err_i),
-      .maint_done_i   (maint_finish),
-      .flush_done_i   (flush_rise),
-      .power_fail_i   (power_fail_rise),
-      .status_clear_i (status_clear),
-      .log_clear_i    (commit && (sel_q == SelErrLogInfo) && ones_q[ErrLogInfoValidLsb]),
-      .count_clear_i  (count_clear),
-      .irq_enable_we_i(commit && (sel_q == SelIrqEnable)),
-      .irq_enable_i   (value_q),
-      .irq_clear_i    ((commit && (sel_q == SelIrqStatus)) ? ones_q : '0),
-      .status_o       (err_status),
-      .log_o          (err_log),
-      .count_o        (err_count),
-      .irq_enable_o   (irq_enable),
-      .irq_status_o   (irq_status),
-      .irq_o          (irq_o)
-  );
-
   // Partition counters
-  logic [NumSlices-1:0][NumPartitions-1:0] read_hit;
-  logic [NumSlices-1:0][NumPartitions-1:0] read_miss;
+  logic [NumSlices-1:0][NumPartitions-1:0][SliceReadCountWidth-1:0] read_hit;
+  logic [NumSlices-1:0][NumPartitions-1:0][SliceReadCountWidth-1:0] read_miss;
+  hyd_part_count_t [NumSlices-1:0][NumPartitions-1:0] line_count;
   logic [NumPartitions-1:0] hit_clear;
   logic [NumPartitions-1:0] miss_clear;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      read_hit[s]  = slice_status_i[s].read_hit;
-      read_miss[s] = slice_status_i[s].read_miss;
+      read_hit[s]   = slice_status_i[s].read_hit;
+      read_miss[s]  = slice_status_i[s].read_miss;
+      line_count[s] = slice_status_i[s].count;
     end
     for (int unsigned p = 0; p < NumPartitions; p++) begin
       hit_clear[p] = commit && (sel_q == SelCntReadHit) &&
@@ -758,26 +525,34 @@ module hyd_regs #(
   hyd_regs_counters #(
       .Cfg(Cfg)
   ) u_counters (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_hit_i  (read_hit),
-      .read_miss_i (read_miss),
-      .hit_clear_i (hit_clear),
-      .miss_clear_i(miss_clear),
-      .hit_count_o (hit_count),
-      .miss_count_o(miss_count)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_hit_i        (read_hit),
+      .read_miss_i       (read_miss),
+      .line_count_i      (line_count),
+      .hit_clear_i       (hit_clear),
+      .miss_clear_i      (miss_clear),
+      .read_index_i      (decode_part),
+      .read_valid_lines_i(decode_sel == SelCntValid),
+      .read_dirty_lines_i(decode_sel == SelCntDirty),
+      .read_stash_lines_i(decode_sel == SelCntStash),
+      .read_hits_i       (decode_sel == SelCntReadHit),
+      .read_misses_i     (decode_sel == SelCntReadMiss),
+      .capture_i         (state_q == StRead),
+      .read_word_o       (counter_word),
+      .level_word_o      (level_word)
   );
 
   // Outputs
   always_comb begin
     reg_cfg_o = '0;
-    reg_cfg_o.bankmap = bankmap_q;
+    reg_cfg_o.bankmap = bankmap;
     reg_cfg_o.part = part_cfg;
     reg_cfg_o.window = window_cfg;
-    reg_cfg_o.default_part = default_part_q;
-    reg_cfg_o.maint = maint_q;
-    reg_cfg_o.inject = inject_q;
-    reg_cfg_o.hold_requests = hold_q;
+    reg_cfg_o.default_part = default_part;
+    reg_cfg_o.maint = maint_cmd;
+    reg_cfg_o.inject = inject;
+    reg_cfg_o.hold_requests = hold;
     reg_cfg_o.flush_done = flush_done;
   end
 
@@ -814,33 +589,28 @@ module hyd_regs #(
   a_apb_ready_in_access :
   assert property (apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable);
 
-  // One-cycle pulses
-  a_start_one_cycle :
-  assert property (maint_q.start |=> !maint_q.start);
-  a_arm_one_cycle :
-  assert property (inject_q.arm |=> !inject_q.arm);
-
-  // Maintenance command held while an operation runs
-  a_maint_stable :
-  assert property (maint_busy |=> $stable(
-      maint_q.op
-  ) && $stable(
-      maint_q.scope
-  ) && $stable(
-      maint_q.part
-  ) && $stable(
-      maint_q.range_base
-  ) && $stable(
-      maint_q.range_limit
-  ));
+  // sel_e must follow the order of the register table
+  initial begin
+    assert (SelCntReadMiss == sel_e'(NumRegs) && RegOffsets[SelCntReadMiss-1] == CntReadMissOffset &&
+            RegOffsets[SelBankmap-1] == BankmapOffset &&
+            RegOffsets[SelDefaultPart-1] == DefaultPartOffset &&
+            RegOffsets[SelMaintCmd-1] == MaintCmdOffset &&
+            RegOffsets[SelErrCount-1] == ErrCountOffset &&
+            RegOffsets[SelPartDirtyCap-1] == PartDirtyCapOffset &&
+            RegOffsets[SelWinCtrl-1] == CqwinCtrlOffset &&
+            RegOffsets[SelCntValid-1] == CntValidOffset)
+    else $fatal(1, "hyd_regs: select order differs from the register map");
+  end
 
   // Requests are held only by a bank map write, and released with its response
   a_hold_released :
-  assert property (state_q == StIdle |-> !hold_q);
+  assert property (state_q == StIdle |-> !hold);
   a_hold_only_for_bankmap :
-  assert property (hold_q |-> sel_q == SelBankmap);
+  assert property (hold |-> sel_q == SelBankmap);
   a_bankmap_only_under_hold :
-  assert property (!hold_q |=> $stable(bankmap_q));
+  assert property (!hold |=> $stable(bankmap));
+  a_drain_in_drain_state :
+  assert property (drain_done |-> state_q == StDrain);
 `endif
 
 endmodule

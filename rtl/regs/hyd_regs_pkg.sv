@@ -512,6 +512,28 @@ package hyd_regs_pkg;
   localparam int unsigned CntReadMissEventsWidth = 32;
   localparam logic [CntReadMissEventsWidth-1:0] CntReadMissEventsReset = 32'h0;
 
+  // Every register in map order
+  localparam int unsigned NumRegs = 32;
+  localparam logic [RegAddrWidth-1:0] RegOffsets[NumRegs] = '{
+      12'h000, 12'h004, 12'h008, 12'h00c, 12'h010, 12'h020, 12'h040, 12'h044, 12'h048, 12'h04c,
+      12'h050, 12'h054, 12'h060, 12'h064, 12'h068, 12'h06c, 12'h070, 12'h080, 12'h0a0, 12'h0a4,
+      12'h100, 12'h104, 12'h108, 12'h10c, 12'h200, 12'h204, 12'h208, 12'h400, 12'h404, 12'h408,
+      12'h40c, 12'h410
+  };
+  localparam int unsigned RegCounts[NumRegs] = '{
+      1, 1, 1, 1, 1, 4, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 5, 1, 1, 16, 16, 16, 16, 32, 32, 32, 16,
+      16, 16, 16, 16
+  };
+  localparam int unsigned RegStrideLog2[NumRegs] = '{
+      2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 4, 4, 4, 4, 4, 4, 4, 5, 5, 5, 5,
+      5
+  };
+  localparam bit RegWritable[NumRegs] = '{
+      1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0,
+      1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0,
+      1'b1, 1'b1
+  };
+
   // Build-dependent reset values
   function automatic logic [Geometry0SlicesWidth-1:0] geometry0_slices_reset(
       hyd_pkg::hyd_cfg_t cfg);

@@ -395,6 +395,28 @@ package regs_tb_pkg;
       vif.power_fail = 1'b0;
     endtask
 
+    // A slice reports events of one cycle: counts per kind and its first event
+    function automatic void slice_errors(int unsigned slice, hyd_err_event_t first,
+                                         int unsigned counts[5]);
+      vif.slice_status[slice].err = first;
+      for (int unsigned k = 0; k < 5; k++) begin
+        vif.slice_status[slice].err_count[k] = SliceErrCountWidth'(counts[k]);
+      end
+    endfunction
+
+    function automatic void slice_event(int unsigned slice, hyd_err_event_t first);
+      int unsigned counts[5];
+      counts = '{default: 0};
+      if (first.valid) counts[int'(first.kind)-1] = 1;
+      slice_errors(slice, first, counts);
+    endfunction
+
+    function automatic void slices_silent();
+      int unsigned counts[5];
+      counts = '{default: 0};
+      for (int unsigned s = 0; s < NumSlices; s++) slice_errors(s, '0, counts);
+    endfunction
+
     function void reset_model();
       model.delete();
       foreach (regmap.registers[r]) begin
@@ -944,14 +966,15 @@ package regs_tb_pkg;
 
       // A slice and a memory port error in one cycle; the slice is logged
       @(negedge vif.clk);
-      vif.slice_status[NumSlices-1].err = '{
-          valid: 1'b1,
-          kind: ErrDataSingle,
-          slice: 2'(NumSlices - 1),
-          set: 10'h2a5,
-          way: 4'hc,
-          line: 34'h2_dead_beef & 34'h3_ffff_ffff
-      };
+      slice_event(NumSlices - 1,
+                  '{
+                      valid: 1'b1,
+                      kind: ErrDataSingle,
+                      slice: 2'(NumSlices - 1),
+                      set: 10'h2a5,
+                      way: 4'hc,
+                      line: 34'h2_dead_beef & 34'h3_ffff_ffff
+                  });
       vif.mem_err[0] = '{
           valid: 1'b1,
           kind: ErrWriteResp,
@@ -961,7 +984,7 @@ package regs_tb_pkg;
           line: 34'h1_2345_6789
       };
       @(negedge vif.clk);
-      vif.slice_status[NumSlices-1].err = '0;
+      slices_silent();
       vif.mem_err[0] = '0;
       expected[0] = 1;
       expected[4] = 1;
@@ -1002,24 +1025,43 @@ package regs_tb_pkg;
       write_ok("ERR_STATUS", 0, regmap.find("ERR_STATUS", "WRITE").mask());
       read_expect("ERR_STATUS", 0, regmap.find("ERR_STATUS", "CORRECTED").mask());
 
-      // Random events from every source; the log keeps the first
+      // Random events from every source, up to four a slice in one cycle; the log
+      // keeps the first
       for (int n = 0; n < 200; n++) begin
         @(negedge vif.clk);
         for (int unsigned e = 0; e < sources; e++) begin
           hyd_err_event_t event_now;
+          int unsigned counts[5];
           event_now = '0;
-          if ($urandom_range(3) == 0) begin
-            event_now.valid = 1'b1;
-            event_now.kind  = hyd_err_kind_e'($urandom_range(5, 1));
-            event_now.line  = {$urandom(), 2'b0};
-            expected[int'(event_now.kind)-1]++;
+          counts = '{default: 0};
+          if (e < NumSlices) begin
+            for (int unsigned source = 0; source < SliceErrSources; source++) begin
+              if ($urandom_range(2) == 0) begin
+                int unsigned kind;
+                kind = $urandom_range(3, 1);
+                counts[kind-1]++;
+                expected[kind-1]++;
+                if (!event_now.valid) begin
+                  event_now.valid = 1'b1;
+                  event_now.kind  = hyd_err_kind_e'(kind);
+                  event_now.line  = {$urandom(), 2'b0};
+                end
+              end
+            end
+            slice_errors(e, event_now, counts);
+          end else begin
+            if ($urandom_range(3) == 0) begin
+              event_now.valid = 1'b1;
+              event_now.kind  = hyd_err_kind_e'($urandom_range(5, 1));
+              event_now.line  = {$urandom(), 2'b0};
+              expected[int'(event_now.kind)-1]++;
+            end
+            vif.mem_err[e-NumSlices] = event_now;
           end
-          if (e < NumSlices) vif.slice_status[e].err = event_now;
-          else vif.mem_err[e-NumSlices] = event_now;
         end
       end
       @(negedge vif.clk);
-      for (int unsigned s = 0; s < NumSlices; s++) vif.slice_status[s].err = '0;
+      slices_silent();
       vif.mem_err = '0;
       cycles(4);
       for (int unsigned k = 0; k < 5; k++) read_expect("ERR_COUNT", k, expected[k]);
@@ -1058,6 +1100,97 @@ package regs_tb_pkg;
       cycles(2);
       check(!vif.irq, "irq low at the end of the error case");
       finish_case("errors");
+    endtask
+
+    function automatic bit [31:0] log_word(hyd_err_event_t logged);
+      bit [31:0] word;
+      word = '0;
+      word = regmap.put("ERR_LOG_INFO", "VALID", word, 1);
+      word = regmap.put("ERR_LOG_INFO", "KIND", word, int'(logged.kind));
+      word = regmap.put("ERR_LOG_INFO", "SLICE", word, int'(logged.slice));
+      word = regmap.put("ERR_LOG_INFO", "SET", word, int'(logged.set));
+      word = regmap.put("ERR_LOG_INFO", "WAY", word, int'(logged.way));
+      return word;
+    endfunction
+
+    // Every slice at four errors a cycle, and the log's rule for events of one cycle
+    task automatic error_bursts();
+      int unsigned counts[5];
+      hyd_err_event_t first[MaxSlices];
+      hyd_err_event_t mem_event;
+      int unsigned cycles_run;
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        first[s] = '{
+            valid: 1'b1,
+            kind: ErrTagParity,
+            slice: 2'(s),
+            set: 10'(17 * s + 3),
+            way: 4'(s + 5),
+            line: 34'(s * 64 + 9)
+        };
+      end
+      mem_event = '{
+          valid: 1'b1,
+          kind: ErrWriteResp,
+          slice: '0,
+          set: '0,
+          way: '0,
+          line: 34'h77
+      };
+
+      // Two tag and two data errors from every slice, every cycle
+      cycles_run = 100 + $urandom_range(20);
+      counts = '{2, 0, 2, 0, 0};
+      @(negedge vif.clk);
+      for (int n = 0; n < int'(cycles_run); n++) begin
+        for (int unsigned s = 0; s < NumSlices; s++) slice_errors(s, first[s], counts);
+        @(negedge vif.clk);
+      end
+      slices_silent();
+      cycles(4);
+      read_expect("ERR_COUNT", 0, 2 * NumSlices * cycles_run);
+      read_expect("ERR_COUNT", 1, 0);
+      read_expect("ERR_COUNT", 2, 2 * NumSlices * cycles_run);
+      read_expect("ERR_LOG_INFO", 0, log_word(first[0]));
+
+      // A later event of a lower slice does not replace the first
+      write_ok("ERR_LOG_INFO", 0, regmap.find("ERR_LOG_INFO", "VALID").mask());
+      @(negedge vif.clk);
+      slice_event(NumSlices - 1, first[NumSlices-1]);
+      vif.mem_err[0] = mem_event;
+      @(negedge vif.clk);
+      slice_event(NumSlices - 1, '0);
+      vif.mem_err[0] = '0;
+      slice_event(0, first[0]);
+      @(negedge vif.clk);
+      slices_silent();
+      cycles(3);
+      read_expect("ERR_LOG_INFO", 0, log_word(first[NumSlices-1]));
+      read_expect("ERR_LOG_ADDR_LO", 0, 32'(first[NumSlices-1].line) << 6);
+
+      // In one cycle the lowest slice wins, and any slice wins over a memory port
+      write_ok("ERR_LOG_INFO", 0, regmap.find("ERR_LOG_INFO", "VALID").mask());
+      @(negedge vif.clk);
+      for (int unsigned s = NumSlices - 1; s > 0; s--) slice_event(s, first[s]);
+      vif.mem_err[0] = mem_event;
+      @(negedge vif.clk);
+      slices_silent();
+      vif.mem_err[0] = '0;
+      cycles(3);
+      read_expect("ERR_LOG_INFO", 0, log_word(first[1]));
+      write_ok("ERR_LOG_INFO", 0, regmap.find("ERR_LOG_INFO", "VALID").mask());
+      @(negedge vif.clk);
+      for (int unsigned s = 0; s < NumSlices; s++) slice_event(s, first[s]);
+      @(negedge vif.clk);
+      slices_silent();
+      cycles(3);
+      read_expect("ERR_LOG_INFO", 0, log_word(first[0]));
+
+      for (int unsigned k = 0; k < 5; k++) write_ok("ERR_COUNT", k, '0);
+      write_ok("ERR_STATUS", 0, '1);
+      write_ok("ERR_LOG_INFO", 0, '1);
+      write_ok("IRQ_STATUS", 0, '1);
+      finish_case("error_bursts");
     endtask
 
     // Error injection arms for exactly one cycle
@@ -1122,6 +1255,7 @@ package regs_tb_pkg;
         read_expect("CNT_STASH", p, sums[2][p]);
       end
 
+      // Each bank reads at most once a cycle, and both banks often read one partition
       foreach (hits[p]) begin
         hits[p]   = 0;
         misses[p] = 0;
@@ -1129,11 +1263,20 @@ package regs_tb_pkg;
       for (int n = 0; n < 300; n++) begin
         @(negedge vif.clk);
         for (int unsigned s = 0; s < NumSlices; s++) begin
-          vif.slice_status[s].read_hit  = 16'($urandom());
-          vif.slice_status[s].read_miss = 16'($urandom() & $urandom());
-          for (int unsigned p = 0; p < NumPartitions; p++) begin
-            hits[p] += vif.slice_status[s].read_hit[p];
-            misses[p] += vif.slice_status[s].read_miss[p];
+          int unsigned part;
+          vif.slice_status[s].read_hit = '0;
+          vif.slice_status[s].read_miss = '0;
+          part = (n < 150) ? 6 : $urandom_range(NumPartitions - 1);
+          for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+            if ($urandom_range(3) == 0) part = $urandom_range(NumPartitions - 1);
+            if ($urandom_range(4) == 0) continue;
+            if (n < 150 || $urandom_range(1) == 0) begin
+              vif.slice_status[s].read_hit[part]++;
+              hits[part]++;
+            end else begin
+              vif.slice_status[s].read_miss[part]++;
+              misses[part]++;
+            end
           end
         end
       end
@@ -1219,6 +1362,7 @@ package regs_tb_pkg;
       windows();
       maintenance();
       errors();
+      error_bursts();
       injection();
       counters();
       saturation();
