@@ -27,11 +27,11 @@ endif
 TB_F := dv/tb/tb.f
 TB_TOP := hyd_tb
 TESTLIST := dv/tests/testlist.txt
-UNITS := $(sort $(patsubst dv/unit/%/run.sh,%,$(wildcard dv/unit/*/run.sh)))
+UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*_tb.f))))
 ABS_OUT := $(abspath $(OUT))
 
 .PHONY: all lint test test-units test-top elab formal model synth coverage cq-hit-rate mutants tool-versions clean
-.PHONY: lint-start test-start elab-start formal-start coverage-start
+.PHONY: lint-start test-start elab-start formal-start coverage-start coverage-report
 
 all: lint test elab
 
@@ -102,13 +102,58 @@ lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 	$(call summary,lint)
 
 # Tests
-# Each unit testbench run.sh prints its own "N passed, N failed". A top-level test
-# passes when the simulator exits 0 and the log holds "PASS <test>" and no FAIL line.
+# dv/unit/run.sh runs the benches of one unit as dv/unit/runs.txt lists them. A
+# top-level test passes when the simulator exits 0 and the log holds "PASS <test>"
+# and no FAIL line.
 TEST_GROUP := test-$(BUILD)
 TEST_OUT := $(OUT)/log/$(TEST_GROUP)
-TEST_RUNS := $(if $(wildcard $(TESTLIST)),$(shell awk -v build=$(BUILD) -v seed='$(SEED)' \
+test_runs = $(if $(wildcard $(TESTLIST)),$(shell awk -v build=$(1) -v seed='$(SEED)' \
   '$$1 !~ /^\#/ && NF >= 4 && $$2 == build { print $$1 "." (seed == "" ? $$3 : seed) "." $$4 }' \
   $(TESTLIST) | sort -u))
+TEST_RUNS := $(call test_runs,$(BUILD))
+
+VERILATOR_JOBS ?= $(JOBS)
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
+  -CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+UNIT_ENV = SIM='$(SIM)' SIM_TOP='$(SIM_TOP)' SIM_SEED='$(SIM_SEED)' SIM_DEFINE='$(SIM_DEFINE)' \
+  VERILATOR_FLAGS='$(VERILATOR_FLAGS)'
+
+# $(call unit_result,GROUP,UNIT,LOG,STATUS): the result of a unit runner from its
+# summary line. No summary line, or an exit status the summary does not explain,
+# adds a failure.
+define unit_result
+line=$$(grep -E '^$(2): [0-9]+ passed, [0-9]+ failed' $(3) | tail -n 1); \
+read -r _ passed _ failed _ <<< "$${line//,/}"; passed=$${passed:-0}; failed=$${failed:-0}; note=""; \
+if [ -z "$$line" ]; then note="no summary line"; failed=$$((failed + 1)); \
+elif [ $(4) -ne 0 ] && [ $$failed -eq 0 ]; then note="exit $(4)"; failed=1; fi; \
+[ $(4) -eq 124 ] && note="time-out after $(UNIT_TIMEOUT) s"; \
+if [ $(4) -eq 0 ] && [ $$failed -eq 0 ]; then status=PASS; else status=FAIL; fi; \
+echo "$$status $$passed $$failed $$note" > $(OUT)/results/$(1)/unit-$(2); \
+printf '  %-5s unit %s: %d passed, %d failed %s(%d s)\n' $$status $(2) $$passed $$failed \
+  "$${note:+$$note }" $$((SECONDS - start))
+endef
+
+# $(call top_result,GROUP,BUILD,NAME,SEED,STATUS,LOG,EXIT): the result of a
+# top-level run. A run listed as known is reported with its reason and counted in
+# neither total.
+define top_result
+if [ $(7) -eq 0 ] && grep -q "^PASS $(3)\b" $(6) && ! grep -q '^FAIL' $(6); then result=pass; \
+elif [ $(7) -eq 124 ]; then result="time-out after $(TEST_TIMEOUT) s"; \
+else result="$$(grep -m 1 -E '^FAIL|ERROR|Error' $(6) | cut -c 1-120)"; result="$${result:-exit $(7)}"; fi; \
+file=$(OUT)/results/$(1)/$(if $(filter $(TEST_GROUP),$(1)),,$(2).)$(3).$(4); \
+if [ "$(5)" = known ]; then \
+  listed=$$(awk -v test=$(3) -v build=$(2) '$$1 == test && $$2 == build && $$4 == "known" \
+    { $$1 = $$2 = $$3 = $$4 = ""; sub(/^ +/, ""); print; exit }' $(TESTLIST)); \
+  echo "KNOWN 0 0 seed $(4): $$result ($$listed)" > $$file; \
+  printf '  known %s seed %s: %s (%s)\n' $(3) $(4) "$$result" "$$listed"; \
+elif [ "$$result" = pass ]; then \
+  echo "PASS 1 0" > $$file; \
+  printf '  pass  %s seed %s (%d s)\n' $(3) $(4) $$((SECONDS - start)); \
+else \
+  echo "FAIL 0 1 $$result" > $$file; \
+  printf '  FAIL  %s seed %s: %s (%s)\n' $(3) $(4) "$$result" $(6); \
+fi
+endef
 
 test-start:
 	@rm -rf $(OUT)/results/$(TEST_GROUP) $(TEST_OUT)
@@ -123,17 +168,8 @@ test-start:
 
 test-unit-%: test-start
 	@log=$(TEST_OUT)/unit-$*.log; start=$$SECONDS; \
-	HYD_BUILD_DIR=$(ABS_OUT)/unit/$* timeout $(UNIT_TIMEOUT) bash dv/unit/$*/run.sh > $$log 2>&1; rc=$$?; \
-	line=$$(grep -E '^([A-Za-z_-]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | sed 's/^[A-Za-z_-]*: //'); \
-	passed=$$(echo "$$line" | awk '{ print $$1 + 0 }'); failed=$$(echo "$$line" | awk '{ print $$3 + 0 }'); \
-	if [ -z "$$line" ]; then note="no summary line"; failed=$$((failed + 1)); \
-	elif [ $$rc -ne 0 ] && [ $$failed -eq 0 ]; then note="exit $$rc"; failed=1; \
-	else note=""; fi; \
-	[ $$rc -eq 124 ] && note="time-out after $(UNIT_TIMEOUT) s"; \
-	if [ $$rc -eq 0 ] && [ $$failed -eq 0 ]; then status=PASS; else status=FAIL; fi; \
-	echo "$$status $$passed $$failed $$note" > $(OUT)/results/$(TEST_GROUP)/unit-$*; \
-	printf '  %-5s unit %s: %d passed, %d failed %s(%d s)\n' $$status $* $$passed $$failed \
-	  "$${note:+$$note }" $$((SECONDS - start))
+	$(UNIT_ENV) timeout $(UNIT_TIMEOUT) bash dv/unit/run.sh $* $(OUT)/unit > $$log 2>&1; rc=$$?; \
+	$(call unit_result,$(TEST_GROUP),$*,$$log,$$rc)
 
 test-run-%: test-start
 	@set -- $(subst ., ,$*); name=$$1; seed=$$2; status=$$3; \
@@ -142,21 +178,7 @@ test-run-%: test-start
 	timeout $(TEST_TIMEOUT) $(SIM) -f $(OUT)/flist/$(BUILD).f -f $(TB_F) $(SIM_TOP) $(TB_TOP) \
 	  $(SIM_SEED) $$seed $(call SIM_RANDOM_START,$$seed,$(TOP_$(BUILD))) $(SIM_DEFINES_$(BUILD)) \
 	  +TEST=$$name +SEED=$$seed > $$log 2>&1; rc=$$?; fi; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS $$name\b" $$log && ! grep -q '^FAIL' $$log; then result=pass; \
-	elif [ $$rc -eq 124 ]; then result="time-out after $(TEST_TIMEOUT) s"; \
-	else result="$$(grep -m 1 -E '^FAIL|ERROR|Error' $$log | cut -c 1-120)"; result="$${result:-exit $$rc}"; fi; \
-	if [ "$$status" = known ]; then \
-	  listed=$$(awk -v test=$$name -v build=$(BUILD) '$$1 == test && $$2 == build && $$4 == "known" \
-	    { $$1 = $$2 = $$3 = $$4 = ""; sub(/^ +/, ""); print; exit }' $(TESTLIST)); \
-	  echo "KNOWN 0 0 seed $$seed: $$result ($$listed)" > $(OUT)/results/$(TEST_GROUP)/$$name.$$seed; \
-	  printf '  known %s seed %s: %s (%s)\n' $$name $$seed "$$result" "$$listed"; \
-	elif [ "$$result" = pass ]; then \
-	  echo "PASS 1 0" > $(OUT)/results/$(TEST_GROUP)/$$name.$$seed; \
-	  printf '  pass  %s seed %s (%d s)\n' $$name $$seed $$((SECONDS - start)); \
-	else \
-	  echo "FAIL 0 1 $$result" > $(OUT)/results/$(TEST_GROUP)/$$name.$$seed; \
-	  printf '  FAIL  %s seed %s: %s (%s)\n' $$name $$seed "$$result" $$log; \
-	fi
+	$(call top_result,$(TEST_GROUP),$(BUILD),$$name,$$seed,$$status,$$log,$$rc)
 
 test-units: test-start $(addprefix test-unit-,$(UNITS))
 	$(call summary,$(TEST_GROUP))
@@ -248,244 +270,109 @@ synth-%:
 synth: $(foreach b,$(BUILDS),synth-$(b))
 
 # Coverage
-# Verilator builds the top-level testbench and the unit testbenches with line and
-# branch coverage, runs every test line of the build and the units' own runs, and
-# merges them. Only the RTL files of the build's list are counted, and
-# lint/coverage.vlt holds the exclusions, each with its reason. The RAM wrappers are
-# plain arrays here (same function as the macro tiles), which keeps the build short.
-# The report is written to $(OUT)/coverage/$(BUILD). The check fails below
-# COV_GOAL percent of lines or of branches, and when a cover point of the test plan
-# is not met. A plan entry is matched by a cover property or a coverpoint of the
-# same name, and is met when every bin of it was hit.
-COV_OUT := $(OUT)/coverage/$(BUILD)
-COV_GROUP := coverage-$(BUILD)
+# Verilator builds the top-level testbench of both builds and the unit testbenches
+# with line, branch and user coverage, and runs every test of the test list and
+# every Verilator run of dv/unit/runs.txt. The RAMs are plain arrays here, which
+# keeps the builds short, and SYNTHESIS is defined so that assertion code does not
+# count as RTL. The figures are Verilator's own line and branch summaries over the
+# rtl/ points of the top-level runs of both builds. The test plan's cover points
+# are cover properties and coverpoints of the same name, and one is met when every
+# bin of it was hit in some run.
+COV_OUT := $(OUT)/coverage
+COV_GROUP := coverage
 COV_GOAL := 90
 COV_PLAN := doc/testplan.rst
-# The array build has a memory port per slice, so no two slices contend for one
-COV_PLAN_SKIP_array := edge_arbitration
-COV_UNIT_JOBS ?= 2
-VERILATOR_COV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --coverage-line --coverage-user +define+HYD_BEHAVIORAL_RAM \
-  -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" lint/coverage.vlt
-
-# Top-level runs start with every flop at zero. From a random state the tag array
-# assertions fire at the first clock edge, before reset reaches the stage flops.
-COV_INIT ?= 0
-
-# Unit testbenches, as their run.sh builds and runs them under Verilator. A run is
-# its plusargs joined by @.
-COV_UNITS := mem-one mem-two port-array port-edge regs-array regs-edge slice throttle xbar-array xbar-edge
-cov_unit = $(firstword $(subst -, ,$(1)))
-COV_TOP_mem := mem_tb
-COV_TOP_port := port_tb
-COV_TOP_regs := regs_tb
-COV_TOP_slice := hyd_slice_tb
-COV_TOP_throttle := throttle_tb
-COV_TOP_xbar := xbar_tb
-COV_DEFINES_mem-one := MEM_TB_CLIENTS=1 MEM_TB_FIRST_SLICE=2
-COV_DEFINES_mem-two := MEM_TB_CLIENTS=2 MEM_TB_FIRST_SLICE=0
-COV_DEFINES_port-edge := PORT_TB_EDGE
-COV_DEFINES_regs-edge := HYD_BUILD_EDGE
-COV_DEFINES_xbar-edge := XBAR_TB_EDGE
-COV_RUNS_mem := $(foreach s,1 2 3,+seed=$(s)@+verilator+seed+$(s))
-COV_RUNS_port := +verilator+seed+1
-COV_RUNS_regs := +verilator+seed+1
-COV_RUNS_slice := $(foreach t,hit_latency dr1 dr2 dr3 sr3 errors noway youngest caps flush_pending \
-  flush_writes clean_inv clean_scope power_fail events stash watermark youngest_cap flush_hold \
-  walk_rate cap_keep count_lag,+TEST=$(t)@+REQUESTS=0@+verilator+seed+1) \
-  +TEST=random@+REQUESTS=1000@+verilator+seed+1
-COV_RUNS_throttle := $(foreach s,1 2 3,+verilator+seed+$(s)@+verilator+rand+reset+2)
-COV_RUNS_xbar := $(foreach s,1 2 3,+seed=$(s)@+verilator+seed+$(s))
-
-# Report: lines and branches per unit over the counted files, and the uncovered
-# runs of lines. A line counts when a coverage point spans it, and a branch is an
-# arm of an if, else if, case or ?: operator. Points are merged over
-# instances and parameter sets. Points between `ifndef SYNTHESIS and its `else or
-# `endif are assertion code and not counted.
-define COV_REPORT
-function mark_assertions(file, source, text, number, depth, skip) {
-  source = root "/" file; number = 0; depth = 0; skip = 0
-  while ((getline text < source) > 0) {
-    number++
-    if (text ~ /^[ \t]*`if(n?def)[ \t]/) {
-      depth++
-      if (!skip && text ~ /^[ \t]*`ifndef[ \t]+SYNTHESIS/) skip = depth
-    } else if (text ~ /^[ \t]*`(else|elsif)/ && skip == depth) {
-      skip = 0
-    } else if (text ~ /^[ \t]*`endif/) {
-      if (skip == depth) skip = 0
-      depth--
-    }
-    if (skip) assertion[file, number] = 1
-  }
-  close(source)
-}
-FILENAME == ARGV[1] { counted[$$1] = 1; mark_assertions($$1); next }
-FILENAME == ARGV[2] { plan[$$1] = 0; plan_order[++plan_size] = $$1; next }
-/^C '/ {
-  count = $$NF + 0; text = $$0
-  sub(/^C '/, "", text); sub(/' [0-9]+$$/, "", text)
-  fields = split(text, pairs, "\001")
-  for (key in point) delete point[key]
-  for (i = 1; i <= fields; i++) { split(pairs[i], pair, "\002"); point[pair[1]] = pair[2] }
-  if (point["t"] == "user" || point["t"] == "covergroup") {
-    names = (point["t"] == "user") ? point["o"] : point["h"]
-    parts = split(names, name, ".")
-    if (point["t"] == "covergroup") parts--
-    for (i = 1; i <= parts; i++) if (name[i] in plan) {
-      plan[name[i]]++; plan_hit[name[i]] += (count > 0)
-    }
-    next
-  }
-  file = point["f"]
-  if (!(file in counted) || ((file, point["l"]) in assertion)) next
-  span = ("S" in point) ? point["S"] : point["l"]
-  ranges = split(span, range, ",")
-  for (r = 1; r <= ranges; r++) {
-    if (split(range[r], ends, "-") == 1) ends[2] = ends[1]
-    for (line = ends[1] + 0; line <= ends[2] + 0; line++) {
-      key = file SUBSEP line
-      if (!(key in lines)) { lines[key] = 0; files[file] = 1 }
-      if (count > 0) lines[key] = 1
-    }
-  }
-  if (point["o"] != "block") {
-    key = file SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["o"]
-    if (!(key in branches)) branches[key] = 0
-    if (count > 0) branches[key] = 1
-  }
-}
-function unit_of(file, parts) { split(file, parts, "/"); return parts[2] }
-function percent(hit, total) { return total ? 100 * hit / total : 100 }
-END {
-  for (key in lines) {
-    split(key, part, SUBSEP); unit = unit_of(part[1]); units[unit] = 1
-    line_total[unit]++; line_hit[unit] += lines[key]
-    if (part[2] + 0 > last[part[1]]) last[part[1]] = part[2] + 0
-  }
-  for (key in branches) {
-    split(key, part, SUBSEP); unit = unit_of(part[1]); units[unit] = 1
-    branch_total[unit]++; branch_hit[unit] += branches[key]
-    if (!branches[key]) printf "%s:%d %s\n", part[1], part[2], part[4] > missed
-  }
-  for (unit in units) {
-    printf "%-8s %5d of %5d  %5.1f%%   %5d of %5d  %5.1f%%\n", unit, line_hit[unit], line_total[unit], \
-      percent(line_hit[unit], line_total[unit]), branch_hit[unit], branch_total[unit], \
-      percent(branch_hit[unit], branch_total[unit]) > table
-    all_lines += line_total[unit]; all_line_hit += line_hit[unit]
-    all_branches += branch_total[unit]; all_branch_hit += branch_hit[unit]
-  }
-  printf "%.1f %.1f %d %d %d %d\n", percent(all_line_hit, all_lines), percent(all_branch_hit, all_branches), \
-    all_line_hit, all_lines, all_branch_hit, all_branches > total
-  for (i = 1; i <= plan_size; i++) {
-    entry = plan_order[i]
-    if (!plan[entry]) status = "absent"
-    else if (plan_hit[entry] < plan[entry]) status = "missed " plan_hit[entry] " of " plan[entry]
-    else status = "met"
-    printf "%s %s\n", entry, status > covers
-  }
-  for (file in files) {
-    start = 0; size = 0
-    for (line = 1; line <= last[file] + 1; line++) {
-      key = file SUBSEP line
-      if ((key in lines) && lines[key] == 0) {
-        if (!start) start = line
-        stop = line; size++
-      } else if ((key in lines) || line > last[file]) {
-        if (start) printf "%5d  %s:%d-%d\n", size, file, start, stop > uncovered
-        start = 0; size = 0
-      }
-    }
-  }
-}
-endef
-export COV_REPORT
+COV_FLAGS := lint/coverage.vlt --coverage-line --coverage-user +define+SYNTHESIS +define+HYD_BEHAVIORAL_RAM
+COV_RUNS := $(foreach b,$(BUILDS),$(addprefix $(b).,$(call test_runs,$(b))))
 
 coverage-start:
 	@rm -rf $(OUT)/results/$(COV_GROUP) $(COV_OUT)
-	@mkdir -p $(OUT)/results/$(COV_GROUP) $(COV_OUT)/data $(COV_OUT)/unit
+	@mkdir -p $(OUT)/results/$(COV_GROUP) $(COV_OUT)/data $(COV_OUT)/log
 
-coverage-build: coverage-start
-	@echo "  building the $(BUILD) testbench with coverage"
-	@start=$$SECONDS; ( $(call flist,$(BUILD)) ) && \
-	verilator $(VERILATOR_COV_FLAGS) -j $(JOBS) \
-	  $(patsubst $(SIM_DEFINE)%,+define+%,$(SIM_DEFINES_$(BUILD))) --top-module $(TB_TOP) \
-	  -Mdir $(COV_OUT)/obj -f $(OUT)/flist/$(BUILD).f -f $(TB_F) > $(COV_OUT)/build.log 2>&1 && \
-	  echo "  built the $(BUILD) testbench ($$((SECONDS - start)) s)" || \
-	  { echo "FAIL 0 1 build" > $(OUT)/results/$(COV_GROUP)/build; \
-	    echo "  FAIL  coverage build ($(COV_OUT)/build.log)"; tail -n 15 $(COV_OUT)/build.log; }
+coverage-build-%: coverage-start
+	@start=$$SECONDS; ( $(call flist,$*) ) && \
+	verilator $(VERILATOR_FLAGS) $(COV_FLAGS) $(patsubst $(SIM_DEFINE)%,+define+%,$(SIM_DEFINES_$*)) \
+	  --top-module $(TB_TOP) -Mdir $(COV_OUT)/$* -f $(OUT)/flist/$*.f -f $(TB_F) > $(COV_OUT)/log/build-$*.log 2>&1 && \
+	  echo "  built the $* testbench ($$((SECONDS - start)) s)" || \
+	  { echo "FAIL 0 1 build" > $(OUT)/results/$(COV_GROUP)/build-$*; \
+	    echo "  FAIL  $* testbench build ($(COV_OUT)/log/build-$*.log)"; tail -n 15 $(COV_OUT)/log/build-$*.log; }
 
-coverage-run-%: coverage-build
-	@set -- $(subst ., ,$*); name=$$1; seed=$$2; status=$$3; log=$(COV_OUT)/$$name.$$seed.log; \
-	if [ -x $(COV_OUT)/obj/V$(TB_TOP) ]; then \
-	  timeout $(TEST_TIMEOUT) $(COV_OUT)/obj/V$(TB_TOP) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
-	    +verilator+rand+reset+$(COV_INIT) +verilator+coverage+file+$(COV_OUT)/data/top-$$name.$$seed.dat \
-	    > $$log 2>&1; rc=$$?; \
-	else rc=1; fi; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS $$name\b" $$log && ! grep -q '^FAIL' $$log; then r="PASS 1 0"; \
-	elif [ "$$status" = known ]; then r="KNOWN 0 0 seed $$seed"; else r="FAIL 0 1"; fi; \
-	echo "$$r" > $(OUT)/results/$(COV_GROUP)/$$name.$$seed; echo "  $${r%% *} $$name seed $$seed"
+coverage-run-%: $(foreach b,$(BUILDS),coverage-build-$(b))
+	@set -- $(subst ., ,$*); build=$$1; name=$$2; seed=$$3; status=$$4; \
+	log=$(COV_OUT)/log/$$build.$$name.$$seed.log; start=$$SECONDS; \
+	timeout $(TEST_TIMEOUT) $(COV_OUT)/$$build/V$(TB_TOP) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
+	  +verilator+coverage+file+$(COV_OUT)/data/$$build.$$name.$$seed.dat > $$log 2>&1; rc=$$?; \
+	$(call top_result,$(COV_GROUP),$$build,$$name,$$seed,$$status,$$log,$$rc)
 
 coverage-unit-%: coverage-start
-	@unit=$(call cov_unit,$*); obj=$(COV_OUT)/unit/$*; start=$$SECONDS; \
-	if verilator $(VERILATOR_COV_FLAGS) -j $(COV_UNIT_JOBS) $(addprefix +define+,$(COV_DEFINES_$*)) \
-	    -f dv/unit/$$unit/$${unit}_tb.f --top-module $(COV_TOP_$(call cov_unit,$*)) -Mdir $$obj \
-	    > $$obj.build.log 2>&1; then \
-	  run=0; for args in $(COV_RUNS_$(call cov_unit,$*)); do \
-	    run=$$((run + 1)); log=$$obj.$$run.log; \
-	    timeout $(UNIT_TIMEOUT) $$obj/V$(COV_TOP_$(call cov_unit,$*)) $${args//@/ } \
-	      +verilator+coverage+file+$(COV_OUT)/data/unit-$*.$$run.dat > $$log 2>&1; rc=$$?; \
-	    if [ $$rc -eq 0 ] && ! grep -qE '^FAIL|^ERROR|%Error' $$log; then r="PASS 1 0"; else r="FAIL 0 1 $$log"; fi; \
-	    echo "$$r" > $(OUT)/results/$(COV_GROUP)/unit-$*.$$run; echo "  $${r%% *} unit $* $${args//@/ }"; \
-	  done; echo "  ran unit $* ($$((SECONDS - start)) s)"; \
-	else \
-	  echo "FAIL 0 1 build" > $(OUT)/results/$(COV_GROUP)/unit-$*; \
-	  echo "  FAIL  unit $* coverage build ($$obj.build.log)"; tail -n 15 $$obj.build.log; \
-	fi
+	@log=$(COV_OUT)/log/unit-$*.log; start=$$SECONDS; \
+	$(UNIT_ENV) VERILATOR_FLAGS='$(VERILATOR_FLAGS) $(COV_FLAGS)' TOOLS=verilator \
+	  COVERAGE_DIR=$(abspath $(COV_OUT))/data timeout $(UNIT_TIMEOUT) bash dv/unit/run.sh $* $(COV_OUT)/unit \
+	  > $$log 2>&1; rc=$$?; \
+	$(call unit_result,$(COV_GROUP),$*,$$log,$$rc)
 
-coverage: coverage-build $(addprefix coverage-run-,$(TEST_RUNS)) $(addprefix coverage-unit-,$(COV_UNITS))
-	@printf '%s\n' "$$COV_REPORT" > $(COV_OUT)/report.awk
-	@if ls $(COV_OUT)/data/*.dat > /dev/null 2>&1; then \
-	  cd $(COV_OUT) && grep '^rtl/' $(ABS_OUT)/flist/$(BUILD).f > counted.txt && \
-	  awk '$$0 == "Cover points" { on = 1 } on && /^   \* - ``/' $(CURDIR)/$(COV_PLAN) | \
-	    grep -o '``[A-Za-z0-9_]*``' | tr -d '`' | grep -vxF -f <(printf '%s\n' $(COV_PLAN_SKIP_$(BUILD))) \
-	    > plan.txt && \
+# Report
+# summary.txt holds the figures, annotated/ the RTL with uncovered points marked
+# %00, and covers.txt each cover point of the plan with its bins and bins hit.
+# verilator_coverage reads the sources, so it runs from the repository root.
+define COV_POINTS
+FNR == NR { plan[$$1] = 1; order[++size] = $$1; next }
+/^C '/ {
+  count = $$NF + 0; text = $$0; type = ""; name = ""; hier = ""
+  sub(/^C '/, "", text); sub(/' [0-9]+$$/, "", text)
+  fields = split(text, pairs, "\001")
+  for (i = 1; i <= fields; i++) {
+    split(pairs[i], pair, "\002")
+    if (pair[1] == "t") type = pair[2]; else if (pair[1] == "o") name = pair[2]; else if (pair[1] == "h") hier = pair[2]
+  }
+  if (type == "user") bin = name
+  else if (type == "covergroup") { split(hier, part, "."); name = part[2]; bin = part[3] }
+  else next
+  if (!(name in plan)) next
+  if (!((name, bin) in seen)) { seen[name, bin] = 0; bins[name]++ }
+  if (count > 0 && !seen[name, bin]) { seen[name, bin] = 1; hit[name]++ }
+}
+END { for (i = 1; i <= size; i++) print order[i], bins[order[i]] + 0, hit[order[i]] + 0 }
+endef
+export COV_POINTS
+
+COV_RESULT = $(OUT)/results/$(COV_GROUP)
+cov_rtl = { head -n 1 $(1); grep -P "^C '\x01f\x02rtl/" $(1); } > $(2)
+cov_percent = awk '$$1 == "$(2):" { sub(/%/, "", $$3); print $$3 }' $(1)
+
+coverage-report: $(addprefix coverage-run-,$(COV_RUNS)) $(addprefix coverage-unit-,$(UNITS))
+	@cd $(COV_OUT) && if ls data/array.*.dat data/edge.*.dat > /dev/null 2>&1 && \
+	  verilator_coverage --write top.dat data/array.*.dat data/edge.*.dat && \
 	  verilator_coverage --write all.dat data/*.dat && \
-	  verilator_coverage --write-info coverage.info all.dat && \
-	  awk -v root=$(CURDIR) -v table=units.txt -v total=total.txt -v uncovered=gaps.txt -v missed=missed.txt \
-	    -v covers=covers.txt -f report.awk counted.txt plan.txt all.dat && \
-	  sort -k 1,1nr -k 2 gaps.txt > uncovered.txt && sort -t : -k 1,1 -k 2n missed.txt > branches.txt && \
-	  { printf 'RTL coverage of the %s build, top-level tests and unit testbenches\n\n' $(BUILD); \
-	    printf '%-8s %-23s  %s\n' unit lines branches; sort units.txt; \
-	    awk '{ printf "%-8s %5d of %5d  %5.1f%%   %5d of %5d  %5.1f%%\n", "total", $$3, $$4, $$1, $$5, $$6, $$2 }' total.txt; \
-	    if ls data/top-*.dat > /dev/null 2>&1; then \
-	      verilator_coverage --write top.dat data/top-*.dat && \
-	      awk -v root=$(CURDIR) -v table=top-units.txt -v total=top-total.txt -v uncovered=/dev/null -v missed=/dev/null \
-	        -v covers=/dev/null -f report.awk counted.txt plan.txt top.dat && \
-	      awk '{ printf "\nTop-level tests alone: lines %.1f%%, branches %.1f%%\n", $$1, $$2 }' top-total.txt; fi; \
-	    printf '\nLargest uncovered runs of lines (all in uncovered.txt, sources in annotated/):\n'; \
-	    head -n 20 uncovered.txt; printf '\nUncovered branches (all in branches.txt):\n'; \
-	    head -n 20 branches.txt; \
-	    printf '\nCover points of the test plan: %d of %d met, %d absent from the testbench (covers.txt)\n' \
-	      $$(grep -c ' met$$' covers.txt) $$(wc -l < plan.txt) $$(grep -c ' absent$$' covers.txt); \
-	    grep -v ' met$$' covers.txt | head -n 20; } | tee summary.txt && cd $(CURDIR) && \
-	  verilator_coverage --annotate $(COV_OUT)/annotated $(COV_OUT)/all.dat > $(COV_OUT)/annotate.log && \
-	  if awk -v goal=$(COV_GOAL) '{ exit !($$1 >= goal && $$2 >= goal) }' $(COV_OUT)/total.txt; then \
-	    echo "PASS 1 0" > $(OUT)/results/$(COV_GROUP)/goal; \
-	  else \
-	    echo "FAIL 0 1 below $(COV_GOAL)% ($$(awk '{ print "lines " $$1 "%, branches " $$2 "%" }' \
-	      $(COV_OUT)/total.txt))" > $(OUT)/results/$(COV_GROUP)/goal; \
-	    echo "  FAIL  coverage below $(COV_GOAL)% of lines or branches"; \
-	  fi && \
-	  if [ -s $(COV_OUT)/plan.txt ] && ! grep -qv ' met$$' $(COV_OUT)/covers.txt; then \
-	    echo "PASS 1 0" > $(OUT)/results/$(COV_GROUP)/cover-points; \
-	  else \
-	    echo "FAIL 0 1 $$(grep -cv ' met$$' $(COV_OUT)/covers.txt) cover points not met" \
-	      > $(OUT)/results/$(COV_GROUP)/cover-points; \
-	    echo "  FAIL  cover points of the test plan not met ($(COV_OUT)/covers.txt)"; \
-	  fi || { echo "FAIL 0 1 report" > $(ABS_OUT)/results/$(COV_GROUP)/goal; echo "  FAIL  coverage report"; }; \
-	else echo "FAIL 0 1 no coverage data" > $(OUT)/results/$(COV_GROUP)/goal; \
-	  echo "  FAIL  no test produced coverage data"; fi
+	  $(call cov_rtl,top.dat,top-rtl.dat) && $(call cov_rtl,all.dat,all-rtl.dat); then :; \
+	else echo "  FAIL  no coverage data of both builds"; touch top.dat; fi
+	@verilator_coverage --annotate $(COV_OUT)/annotated $(COV_OUT)/top-rtl.dat > $(COV_OUT)/top.txt 2>&1; \
+	verilator_coverage --annotate $(COV_OUT)/annotated-all $(COV_OUT)/all-rtl.dat > $(COV_OUT)/all.txt 2>&1; \
+	for figure in line branch; do \
+	  value=$$($(call cov_percent,$(COV_OUT)/top.txt,$$figure)); \
+	  if [ -n "$$value" ] && awk -v value=$$value 'BEGIN { exit !(value >= $(COV_GOAL)) }'; then \
+	    echo "PASS 1 0 $$value%" > $(COV_RESULT)/$$figure; \
+	  else echo "FAIL 0 1 $${value:-no} % of $$figure points hit, below $(COV_GOAL)%" > $(COV_RESULT)/$$figure; fi; \
+	done
+	@awk '$$0 == "Cover points" { on = 1 } on && /^   \* - ``/' $(COV_PLAN) | grep -o '``[A-Za-z0-9_]*``' | \
+	  tr -d '`' > $(COV_OUT)/plan.txt; \
+	[ -s $(COV_OUT)/plan.txt ] || echo "FAIL 0 1 no cover points in $(COV_PLAN)" > $(COV_RESULT)/cover-plan; \
+	awk "$$COV_POINTS" $(COV_OUT)/plan.txt $(COV_OUT)/top.dat > $(COV_OUT)/covers.txt; \
+	while read -r name bins hit; do \
+	  if [ $$bins -gt 0 ] && [ $$hit -eq $$bins ]; then echo "PASS 1 0" > $(COV_RESULT)/cover-$$name; \
+	  else echo "FAIL 0 1 $$hit of $$bins bins hit" > $(COV_RESULT)/cover-$$name; fi; \
+	done < $(COV_OUT)/covers.txt
+	@{ echo "Top-level tests of both builds"; grep -E '^ +(line|branch) ' $(COV_OUT)/top.txt; \
+	  echo "Top-level tests and unit testbenches"; grep -E '^ +(line|branch) ' $(COV_OUT)/all.txt; \
+	  echo "Files with the most uncovered points (in $(COV_OUT)/annotated)"; \
+	  grep -c '%00' $(COV_OUT)/annotated/* 2> /dev/null | awk -F: '$$2 > 0 { print "  " $$2, $$1 }' | \
+	    sort -nr | head -n 8; \
+	  awk '$$2 > 0 && $$2 == $$3 { met++ } END { printf "Cover points: %d of %d met\n", met, NR }' \
+	    $(COV_OUT)/covers.txt; \
+	  awk '!($$2 > 0 && $$2 == $$3) { print "  missed " $$1 ", " $$3 " of " $$2 " bins" }' $(COV_OUT)/covers.txt; \
+	} | tee $(COV_OUT)/summary.txt
+
+coverage: coverage-report
 	$(call summary,$(COV_GROUP))
 
 # Mutants
