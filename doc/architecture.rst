@@ -230,14 +230,16 @@ the units beside the request path.
      - Window events of a slice and the count of lines queued for memory.
    * - ``hyd_slice_count``
      - ``rtl/slice/hyd_slice_count.sv``
-     - Status toward the registers. Hit and miss pulses, error events,
-       maintenance levels.
+     - Status toward the registers. Read and error counts of each cycle,
+       the log candidate, maintenance levels.
    * - ``hyd_regs``
      - ``rtl/regs/hyd_regs.sv``
-     - APB4 slave with ``hyd_regs_parts``, ``hyd_regs_windows``,
-       ``hyd_regs_maint``, ``hyd_regs_errors`` and ``hyd_regs_counters``.
-       Configuration, bank map drain, cap check, counters, error log and
-       interrupt.
+     - APB4 slave. Address decode and the transfer sequence, with one module
+       per register group: ``hyd_regs_ports`` (bank map and its drain,
+       default partitions), ``hyd_regs_maint_cmd`` and ``hyd_regs_maint``
+       (maintenance), ``hyd_regs_errors`` (errors, injection, interrupt),
+       ``hyd_regs_parts`` (partitions and cap check), ``hyd_regs_windows``
+       (stash windows) and ``hyd_regs_counters`` (partition counters).
    * - Common
      - ``rtl/common/``
      - Packages, RAM wrappers and macro models, FIFO, age-bounded
@@ -712,13 +714,18 @@ slice registers its events once, and the top ORs the slices' events.
 Status and error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``hyd_slice_count`` gives the registers the per-partition line counts, one
-read hit and one read miss pulse per partition and cycle, one error event per
-cycle and the levels for initialization, idle, empty, maintenance done and
-flush done. A merge or an allocation by a read counts as a miss. When both
-banks report the same partition in one cycle, the second pulse waits in a
-small backlog. Error events of the five sources (tag and data checks of each
-bank, and fill errors) wait in one register per source.
+``hyd_slice_count`` gives the registers the per-partition line counts, the
+read and error counts of each cycle and the levels for initialization, idle,
+empty, maintenance done and flush done. A merge or an allocation by a read
+counts as a miss. Both banks can settle a read of the same partition in every
+cycle, so the slice sends a count of 0 to 2 hits and 0 to 2 misses per
+partition rather than a pulse. The four error sources (tag and data checks of
+each bank) can all report in one cycle, so it also sends a count per error
+kind, and with it the event of the lowest-numbered source of that cycle
+(bank 0 tag, bank 0 data, bank 1 tag, bank 1 data) as the candidate for the
+first-error log. All of it leaves from flops and nothing waits, so there is
+no backlog to overflow. The registers register the counts once more, add them
+over the slices and accumulate them in saturating 32-bit counters.
 
 An ERR_INJECT write arms the named slice. The next data write of either bank
 (or tag write, for a tag injection) then flips one or two bits, and bank 0

@@ -526,6 +526,12 @@ CNT_DIRTY and CNT_STASH registers read the sums over the slices. A write miss
 is counted from the cycle its line is installed, which is a few cycles after
 its B for a full-line write and after the fill for a partial one.
 
+CNT_READ_HIT and CNT_READ_MISS count every line piece of a read once, in the
+partition of the request, when its slice settles it. A hit counts a hit, and
+a merge into a miss in flight or an allocation counts a miss. A read that
+waits for an MSHR counts only when it is settled. Both banks of every slice
+can count in every cycle, and no count is lost.
+
 Dirty cap and write-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -781,6 +787,15 @@ and way for data and tag errors only) and the real line address in
 ERR_LOG_ADDR_LO and ERR_LOG_ADDR_HI. For a tag parity error the address is
 rebuilt from the stored tag, which may be the corrupted one, so only the
 slice, set and way are reliable then.
+
+The log keeps the first error in time. A slice error reaches the log two
+cycles after its check finds it, and a memory error when it reaches the
+registers, which can be a few cycles after its response while earlier memory
+errors queue. When several errors reach the log in one cycle, a slice goes
+before a memory port and a lower slice or port before a higher one. Within a
+slice the order is the tag check of bank 0, the data check of bank 0, the tag
+check of bank 1 and the data check of bank 1. Every error counts in ERR_COUNT,
+however many arrive in one cycle.
 
 ERR_INJECT places errors for tests. A write arms it, and the next data or tag
 write in the chosen slice flips one bit (DOUBLE low) or two bits (DOUBLE
