@@ -1,0 +1,39 @@
+// Proof model of the 1R1W RAM wrapper that stores only the low bits of a word
+//
+// The proofs follow data by a short token in the low bits, so the upper bits
+// read back as zero and the solver carries a few bits per row. Timing is that
+// of the wrapper: registered read data, old data on a read and write of one row.
+module hyd_ram_1r1w #(
+    parameter int unsigned Depth = 32,
+    parameter int unsigned Width = 64,
+    parameter int unsigned MaskWidth = 1,
+    parameter int unsigned KeepWidth = 8
+) (
+    input  logic                     clk_i,
+    input  logic                     re_i,
+    input  logic [$clog2(Depth)-1:0] raddr_i,
+    output logic [        Width-1:0] rdata_o,
+    input  logic                     we_i,
+    input  logic [$clog2(Depth)-1:0] waddr_i,
+    input  logic [    MaskWidth-1:0] wmask_i,
+    input  logic [        Width-1:0] wdata_i
+);
+
+  localparam int unsigned Kept = (Width < KeepWidth) ? Width : KeepWidth;
+
+  logic [Kept-1:0] memory_q[Depth];
+  logic [Kept-1:0] rdata_q;
+
+  // The kept bits lie in the first mask group
+  always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      rdata_q <= memory_q[raddr_i];
+    end
+    if (we_i && wmask_i[0]) begin
+      memory_q[waddr_i] <= wdata_i[Kept-1:0];
+    end
+  end
+
+  assign rdata_o = Width'(rdata_q);
+
+endmodule

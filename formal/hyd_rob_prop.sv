@@ -1,0 +1,311 @@
+// Reorder buffer order and release properties
+module hyd_rob_prop #(
+    parameter int unsigned Entries = 4,
+    parameter int unsigned IdBits = 2,
+    parameter int unsigned MaxBeats = 4,
+    parameter hyd_pkg::hyd_cfg_t Cfg = '{
+        NumSlices: hyd_pkg::HydReducedCfg.NumSlices,
+        NumReqPorts: hyd_pkg::HydReducedCfg.NumReqPorts,
+        NumMemPorts: hyd_pkg::HydReducedCfg.NumMemPorts,
+        SetsPerSlice: hyd_pkg::HydReducedCfg.SetsPerSlice,
+        NumWays: hyd_pkg::HydReducedCfg.NumWays,
+        NumMshrs: hyd_pkg::HydReducedCfg.NumMshrs,
+        NumWbbEntries: hyd_pkg::HydReducedCfg.NumWbbEntries,
+        RobEntries: Entries,
+        TrackerEntries: hyd_pkg::HydReducedCfg.TrackerEntries,
+        ReqBufDepth: hyd_pkg::HydReducedCfg.ReqBufDepth
+    }
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 alloc_i,
+    input  logic [                                   IdBits-1:0] alloc_id_i,
+    input  logic [                 hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
+    input  logic [                                          2:0] alloc_size_i,
+    input  logic [                 hyd_pkg::LineOffsetWidth-1:0] alloc_wrap_i,
+    input  logic [                   hyd_pkg::LineOffsetWidth:0] alloc_beats_i,
+    input  logic                                                 alloc_last_i,
+    input  logic                                                 beat_valid_i,
+    input  logic [                       $clog2(Entries)-1:0] beat_entry_i,
+    input  logic                                                 beat_half_i,
+    input  logic                                                 beat_err_i,
+    input  logic [                      hyd_pkg::DataWidth-1:0] beat_data_i,
+    input  logic                                                 r_ready_i,
+    input  logic                                                 track_i,
+    output logic                                                 free_valid_o,
+    output logic [                       $clog2(Entries)-1:0] free_idx_o,
+    output logic [                                Entries-1:0][1:0] owed_o,
+    output logic                                                 r_valid_o
+);
+  import hyd_pkg::*;
+
+  localparam int unsigned IdxWidth = $clog2(Entries);
+  localparam int unsigned NumIds = 2 ** IdBits;
+  localparam int unsigned GenWidth = 2;
+  localparam int unsigned TokenWidth = GenWidth + 1 + IdxWidth;
+  // Beats owed per ID: every entry, plus the R queue and the RAM read behind it
+  localparam int unsigned OwedWidth = $clog2((Entries + 5) * MaxBeats + 1) + 1;
+  localparam int unsigned OffsetWidth = LineOffsetWidth;
+
+  typedef logic [TokenWidth-1:0] token_t;
+  typedef logic [OwedWidth-1:0] owed_t;
+
+  // Unit under proof
+  hyd_rd_beat_t rd_beat;
+  hyd_req_r_t r;
+  logic idle;
+
+  hyd_port_rob #(
+      .Cfg(Cfg)
+  ) u_rob (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .free_valid_o   (free_valid_o),
+      .free_idx_o     (free_idx_o),
+      .alloc_i        (alloc_i),
+      .alloc_id_i     (ReqIdWidth'(alloc_id_i)),
+      .alloc_offset_i (alloc_offset_i),
+      .alloc_size_i   (alloc_size_i),
+      .alloc_wrap_i   (alloc_wrap_i),
+      .alloc_beats_i  (alloc_beats_i),
+      .alloc_last_i   (alloc_last_i),
+      .rd_beat_valid_i(beat_valid_i),
+      .rd_beat_i      (rd_beat),
+      .r_valid_o      (r_valid_o),
+      .r_o            (r),
+      .r_ready_i      (r_ready_i),
+      .idle_o         (idle)
+  );
+
+  // Beats carry a token naming their entry, half and allocation
+  logic [Entries-1:0][GenWidth-1:0] gen_q;
+  logic [Entries-1:0][1:0] owed_q;
+
+  function automatic token_t token(logic [GenWidth-1:0] gen, logic half, logic [IdxWidth-1:0] idx);
+    return {gen, half, idx};
+  endfunction
+
+  always_comb begin
+    rd_beat = '0;
+    rd_beat.tag = RobIdxWidth'(beat_entry_i);
+    rd_beat.beat = beat_half_i;
+    rd_beat.last = !owed_q[beat_entry_i][!beat_half_i];
+    rd_beat.err = beat_err_i;
+    rd_beat.data = beat_data_i;
+    rd_beat.data[TokenWidth-1:0] = token(gen_q[beat_entry_i], beat_half_i, beat_entry_i);
+  end
+
+  // Halves owed by the slice, per entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q  <= '0;
+      owed_q <= '0;
+    end else begin
+      if (beat_valid_i) begin
+        owed_q[beat_entry_i][beat_half_i] <= 1'b0;
+      end
+      if (alloc_i) begin
+        gen_q[free_idx_o]  <= gen_q[free_idx_o] + 1'b1;
+        owed_q[free_idx_o] <= 2'b11;
+      end
+    end
+  end
+
+  assign owed_o = owed_q;
+
+  // Beats owed on R per ID
+  logic pop;
+  logic [IdBits-1:0] pop_id;
+  token_t pop_token;
+  owed_t [NumIds-1:0] beats_q;
+
+  assign pop = r_valid_o && r_ready_i;
+  assign pop_id = r.id[IdBits-1:0];
+  assign pop_token = r.data[TokenWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_q <= '0;
+    end else begin
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        beats_q[id] <= beats_q[id] +
+            ((alloc_i && alloc_id_i == IdBits'(id)) ? owed_t'(alloc_beats_i) : owed_t'(0)) -
+            owed_t'(pop && pop_id == IdBits'(id));
+      end
+    end
+  end
+
+  // Next beat address of a burst; only the half is compared
+  function automatic logic [OffsetWidth-1:0] next_offset(
+      logic [OffsetWidth-1:0] offset, logic [2:0] size, logic [OffsetWidth-1:0] wrap);
+    logic [OffsetWidth-1:0] bytes;
+    logic [OffsetWidth-1:0] aligned;
+    bytes = OffsetWidth'(1) << size;
+    aligned = offset & ~(bytes - 1'b1);
+    return (aligned & ~wrap) | ((aligned + bytes) & wrap);
+  endfunction
+
+  // Tracked piece, chosen freely among all allocations. The same-ID beats
+  // owed at its allocation must leave first, then exactly its own beats.
+  logic tracking_q;
+  logic [IdBits-1:0] tracked_id_q;
+  logic [IdxWidth-1:0] tracked_idx_q;
+  logic [GenWidth-1:0] tracked_gen_q;
+  logic [OffsetWidth-1:0] tracked_offset_q;
+  logic [2:0] tracked_size_q;
+  logic [OffsetWidth-1:0] tracked_wrap_q;
+  owed_t tracked_left_q;
+  logic tracked_last_q;
+  owed_t ahead_q;
+  logic [1:0] tracked_arrived_q;
+  logic [1:0] tracked_err_q;
+  logic start;
+  logic tracked_pop;
+  logic tracked_half;
+
+  assign start = track_i && alloc_i && !tracking_q;
+  assign tracked_pop = tracking_q && pop && pop_id == tracked_id_q && ahead_q == '0;
+  assign tracked_half = tracked_offset_q[OffsetWidth-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q <= 1'b0;
+      tracked_id_q <= '0;
+      tracked_idx_q <= '0;
+      tracked_gen_q <= '0;
+      tracked_offset_q <= '0;
+      tracked_size_q <= '0;
+      tracked_wrap_q <= '0;
+      tracked_left_q <= '0;
+      tracked_last_q <= 1'b0;
+      ahead_q <= '0;
+      tracked_arrived_q <= '0;
+      tracked_err_q <= '0;
+    end else if (start) begin
+      tracking_q <= 1'b1;
+      tracked_id_q <= alloc_id_i;
+      tracked_idx_q <= free_idx_o;
+      tracked_gen_q <= gen_q[free_idx_o] + 1'b1;
+      tracked_offset_q <= alloc_offset_i;
+      tracked_size_q <= alloc_size_i;
+      tracked_wrap_q <= alloc_wrap_i;
+      tracked_left_q <= owed_t'(alloc_beats_i);
+      tracked_last_q <= alloc_last_i;
+      ahead_q <= beats_q[alloc_id_i] - owed_t'(pop && pop_id == alloc_id_i);
+      tracked_arrived_q <= '0;
+      tracked_err_q <= '0;
+    end else if (tracking_q) begin
+      if (beat_valid_i && beat_entry_i == tracked_idx_q && !tracked_arrived_q[beat_half_i]) begin
+        tracked_arrived_q[beat_half_i] <= 1'b1;
+        tracked_err_q[beat_half_i] <= beat_err_i;
+      end
+      if (pop && pop_id == tracked_id_q && ahead_q != '0) begin
+        ahead_q <= ahead_q - 1'b1;
+      end
+      if (tracked_pop) begin
+        tracked_offset_q <= next_offset(tracked_offset_q, tracked_size_q, tracked_wrap_q);
+        tracked_left_q <= tracked_left_q - 1'b1;
+        if (tracked_left_q == owed_t'(1)) begin
+          tracking_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Checked conditions
+  logic no_beats_owed;
+  logic no_halves_owed;
+  logic id_ok;
+  logic early_ok;
+  logic order_ok;
+  logic resp_ok;
+  logic last_ok;
+  logic reuse_ok;
+  logic idle_ok;
+
+  always_comb begin
+    no_beats_owed  = 1'b1;
+    no_halves_owed = 1'b1;
+    for (int unsigned id = 0; id < NumIds; id++) begin
+      no_beats_owed &= beats_q[id] == '0;
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      no_halves_owed &= owed_q[e] == '0;
+    end
+  end
+
+  assign id_ok = !pop || (beats_q[pop_id] != '0 && r.id == ReqIdWidth'(pop_id));
+  assign early_ok = !(tracking_q && pop &&
+      pop_token[TokenWidth-1-:GenWidth] == tracked_gen_q &&
+      pop_token[IdxWidth-1:0] == tracked_idx_q) || tracked_pop;
+  assign order_ok = !tracked_pop ||
+      (pop_token == token(tracked_gen_q, tracked_half, tracked_idx_q) &&
+      tracked_arrived_q[tracked_half]);
+  assign resp_ok = !tracked_pop ||
+      r.resp == (tracked_err_q[tracked_half] ? RespSlverr : RespOkay);
+  assign last_ok = !tracked_pop || r.last == (tracked_last_q && tracked_left_q == owed_t'(1));
+  assign reuse_ok = !free_valid_o || owed_q[free_idx_o] == '0;
+  assign idle_ok = idle == (no_beats_owed && no_halves_owed);
+
+  // Legal stimulus
+  logic alloc_legal;
+  logic beat_legal;
+
+  assign alloc_legal = !alloc_i || (free_valid_o && alloc_beats_i != '0 &&
+      alloc_beats_i <= (OffsetWidth + 1)'(MaxBeats) && alloc_size_i <= 3'd5);
+  assign beat_legal = !beat_valid_i || owed_q[beat_entry_i][beat_half_i];
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // The proof reads immediate assertions only
+  always_comb begin
+    assume (rst_ni == !init_q);
+    if (rst_ni) begin
+      assume (alloc_legal);
+      assume (beat_legal);
+      assert (id_ok);
+      assert (early_ok);
+      assert (order_ok);
+      assert (resp_ok);
+      assert (last_ok);
+      assert (reuse_ok);
+      assert (idle_ok);
+    end
+  end
+`else
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assume property (alloc_legal)
+  else $error("allocation without a free entry or with an illegal burst");
+  assume property (beat_legal)
+  else $error("beat %0d of entry %0d is not owed", beat_half_i, beat_entry_i);
+
+  assert property (pop |-> beats_q[pop_id] != '0 && r.id == ReqIdWidth'(pop_id))
+  else $error("R beat of ID %0h owes nothing", r.id);
+  assert property (tracking_q && pop && pop_token[TokenWidth-1-:GenWidth] == tracked_gen_q &&
+                   pop_token[IdxWidth-1:0] == tracked_idx_q |-> tracked_pop)
+  else $error("beat of entry %0d left ahead of its turn", tracked_idx_q);
+  assert property (tracked_pop |-> pop_token == token(tracked_gen_q, tracked_half, tracked_idx_q) &&
+                   tracked_arrived_q[tracked_half])
+  else $error("ID %0h returned %h, expected %h", r.id, pop_token,
+              token(tracked_gen_q, tracked_half, tracked_idx_q));
+  assert property (tracked_pop |-> r.resp == (tracked_err_q[tracked_half] ? RespSlverr : RespOkay))
+  else $error("entry %0d returned the wrong response", tracked_idx_q);
+  assert property (tracked_pop |-> r.last == (tracked_last_q && tracked_left_q == owed_t'(1)))
+  else $error("entry %0d returned RLAST %0b with %0d beats left", tracked_idx_q, r.last,
+              tracked_left_q);
+  assert property (free_valid_o |-> owed_q[free_idx_o] == '0)
+  else $error("entry %0d offered while a beat is owed", free_idx_o);
+  assert property (idle == (no_beats_owed && no_halves_owed))
+  else $error("idle %0b with beats owed %0b and halves owed %0b", idle, !no_beats_owed,
+              !no_halves_owed);
+`endif
+
+endmodule

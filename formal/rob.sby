@@ -1,0 +1,26 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 10
+timeout 1800
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+prove: read_slang -DFORMAL -DSYNTHESIS -G Entries=2 hyd_pkg.sv hyd_fifo.sv hyd_ram_1r1w_low.sv hyd_port_rob.sv hyd_rob_prop.sv --top hyd_rob_prop
+bmc: read_slang -DFORMAL -DSYNTHESIS -G Entries=4 hyd_pkg.sv hyd_fifo.sv hyd_ram_1r1w_low.sv hyd_port_rob.sv hyd_rob_prop.sv --top hyd_rob_prop
+prep -top hyd_rob_prop
+memory_map
+
+[files]
+../rtl/common/hyd_pkg.sv
+../rtl/common/hyd_fifo.sv
+../rtl/port/hyd_port_rob.sv
+hyd_ram_1r1w_low.sv
+hyd_rob_prop.sv
