@@ -788,14 +788,15 @@ ERR_LOG_ADDR_LO and ERR_LOG_ADDR_HI. For a tag parity error the address is
 rebuilt from the stored tag, which may be the corrupted one, so only the
 slice, set and way are reliable then.
 
-The log keeps the first error in time. A slice error reaches the log two
-cycles after its check finds it, and a memory error when it reaches the
-registers, which can be a few cycles after its response while earlier memory
-errors queue. When several errors reach the log in one cycle, a slice goes
-before a memory port and a lower slice or port before a higher one. Within a
-slice the order is the tag check of bank 0, the data check of bank 0, the tag
-check of bank 1 and the data check of bank 1. Every error counts in ERR_COUNT,
-however many arrive in one cycle.
+The log keeps the first error in time. Every slice error takes the same
+number of cycles from the check that finds it to the log. A memory error
+counts from the cycle it reaches the registers, which can be a few cycles
+after its response while earlier memory errors queue. When several errors
+reach the log in one cycle, a slice goes before a memory port and a lower
+slice or port before a higher one. Within a slice the order is the tag check
+of bank 0, the data check of bank 0, the tag check of bank 1 and the data
+check of bank 1. Every error counts in ERR_COUNT, however many arrive in one
+cycle.
 
 ERR_INJECT places errors for tests. A write arms it, and the next data or tag
 write in the chosen slice flips one bit (DOUBLE low) or two bits (DOUBLE
