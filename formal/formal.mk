@@ -12,8 +12,9 @@ FORMAL_SRC_mshr := rtl/common/hyd_pkg.sv rtl/common/hyd_macro_pkg.sv rtl/common/
   rtl/slice/hyd_mshr_line_buf.sv rtl/slice/hyd_mshr_file.sv rtl/slice/hyd_wbb.sv
 
 # The wait queue joins FORMAL_ADDED once rtl/slice/hyd_wait_queue.sv is in the tree
-FORMAL_SRC_wait-queue := rtl/common/hyd_pkg.sv rtl/common/hyd_macro_pkg.sv rtl/common/hyd_ram_1r1w.sv \
-  rtl/slice/hyd_slice_pkg.sv rtl/slice/hyd_wait_queue.sv
+FORMAL_SRC_wait-queue := rtl/common/hyd_pkg.sv rtl/common/hyd_macro_pkg.sv \
+  $(wildcard rtl/common/macros/fakeregfile_*.sv) rtl/common/hyd_ram_1r1w.sv rtl/slice/hyd_slice_pkg.sv \
+  rtl/slice/hyd_wait_queue.sv
 
 # The formal target may already have been read, so the added checks are named here too
 formal: $(foreach p,$(FORMAL_ADDED),formal-$(p)-proof formal-$(p)-sim)

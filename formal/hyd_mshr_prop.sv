@@ -15,32 +15,32 @@ module hyd_mshr_prop #(
         ReqBufDepth: hyd_pkg::HydReducedCfg.ReqBufDepth
     }
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic [hyd_pkg::BanksPerSlice-1:0]                    op_valid_i,
-    input  logic [hyd_pkg::BanksPerSlice-1:0][              1:0] op_line_i,
-    input  logic [hyd_pkg::BanksPerSlice-1:0]                    op_write_i,
-    input  logic [hyd_pkg::BanksPerSlice-1:0]                    op_full_i,
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic [hyd_pkg::BanksPerSlice-1:0]                           op_valid_i,
+    input  logic [hyd_pkg::BanksPerSlice-1:0][                     1:0] op_line_i,
+    input  logic [hyd_pkg::BanksPerSlice-1:0]                           op_write_i,
+    input  logic [hyd_pkg::BanksPerSlice-1:0]                           op_full_i,
     input  logic [hyd_pkg::BanksPerSlice-1:0][hyd_pkg::PortIdWidth-1:0] op_port_i,
-    input  logic [hyd_pkg::BanksPerSlice-1:0]                    pass_issue_i,
-    input  logic [hyd_pkg::BanksPerSlice-1:0]                    victim_i,
-    input  logic [hyd_pkg::BanksPerSlice-1:0][              1:0] victim_line_i,
-    input  logic [hyd_pkg::BanksPerSlice-1:0]                    victim_full_i,
-    input  logic                                                 fill_ready_i,
-    input  logic                                                 fill_beat_valid_i,
-    input  logic [                        $clog2(Mshrs)-1:0] fill_beat_idx_i,
-    input  logic                                                 fill_beat_half_i,
-    input  logic                                                 wb_ready_i,
-    input  logic                                                 wb_done_i,
-    input  logic [                   Cfg.NumReqPorts-1:0]        rsp_pop_i,
-    output logic [hyd_pkg::BanksPerSlice-1:0]                    op_legal_o,
-    output logic [hyd_pkg::BanksPerSlice-1:0]                    pass_valid_o,
-    output logic [hyd_pkg::BanksPerSlice-1:0]                    reserve_ok_o,
-    output logic                                                 fill_valid_o,
-    output logic [                             Mshrs-1:0][1:0]   fill_owed_o,
-    output logic                                                 wb_valid_o,
-    output logic                                                 wb_owed_o,
-    output logic [                   Cfg.NumReqPorts-1:0]        rsp_held_o
+    input  logic [hyd_pkg::BanksPerSlice-1:0]                           pass_issue_i,
+    input  logic [hyd_pkg::BanksPerSlice-1:0]                           victim_i,
+    input  logic [hyd_pkg::BanksPerSlice-1:0][                     1:0] victim_line_i,
+    input  logic [hyd_pkg::BanksPerSlice-1:0]                           victim_full_i,
+    input  logic                                                        fill_ready_i,
+    input  logic                                                        fill_beat_valid_i,
+    input  logic [         $clog2(Mshrs)-1:0]                           fill_beat_idx_i,
+    input  logic                                                        fill_beat_half_i,
+    input  logic                                                        wb_ready_i,
+    input  logic                                                        wb_done_i,
+    input  logic [       Cfg.NumReqPorts-1:0]                           rsp_pop_i,
+    output logic [hyd_pkg::BanksPerSlice-1:0]                           op_legal_o,
+    output logic [hyd_pkg::BanksPerSlice-1:0]                           pass_valid_o,
+    output logic [hyd_pkg::BanksPerSlice-1:0]                           reserve_ok_o,
+    output logic                                                        fill_valid_o,
+    output logic [                 Mshrs-1:0][                     1:0] fill_owed_o,
+    output logic                                                        wb_valid_o,
+    output logic                                                        wb_owed_o,
+    output logic [       Cfg.NumReqPorts-1:0]                           rsp_held_o
 );
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -109,44 +109,44 @@ module hyd_mshr_prop #(
   hyd_mshr_file #(
       .Cfg(Cfg)
   ) u_mshr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .reg_cfg_i       (reg_cfg),
-      .lookup_line_i   (lookup_line),
-      .lookup_valid_i  (op_valid_i),
-      .lookup_match_o  (mshr_match),
-      .lookup_idx_o    (mshr_idx),
-      .alloc_intent_i  (alloc_intent),
-      .free_ok_o       (free_ok),
-      .free_idx_o      (free_idx),
-      .free_any_o      (free_any),
-      .upd_i           (upd),
-      .view_idx_i      (view_idx),
-      .view_o          (view),
-      .pass_valid_o    (pass_valid_o),
-      .pass_idx_o      (pass_idx),
-      .pass_line_o     (pass_line),
-      .pass_view_o     (),
-      .pass_issue_i    (pass_issue_i),
-      .pass_done_i     (pass_done_q),
-      .pass_done_idx_i (pass_done_idx_q),
-      .flush_mark_i    ('0),
-      .release_o       (),
-      .fill_req_valid_o(fill_valid_o),
-      .fill_req_o      (fill_req),
-      .fill_req_ready_i(fill_ready_i),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .reg_cfg_i        (reg_cfg),
+      .lookup_line_i    (lookup_line),
+      .lookup_valid_i   (op_valid_i),
+      .lookup_match_o   (mshr_match),
+      .lookup_idx_o     (mshr_idx),
+      .alloc_intent_i   (alloc_intent),
+      .free_ok_o        (free_ok),
+      .free_idx_o       (free_idx),
+      .free_any_o       (free_any),
+      .upd_i            (upd),
+      .view_idx_i       (view_idx),
+      .view_o           (view),
+      .pass_valid_o     (pass_valid_o),
+      .pass_idx_o       (pass_idx),
+      .pass_line_o      (pass_line),
+      .pass_view_o      (),
+      .pass_issue_i     (pass_issue_i),
+      .pass_done_i      (pass_done_q),
+      .pass_done_idx_i  (pass_done_idx_q),
+      .flush_mark_i     ('0),
+      .release_o        (),
+      .fill_req_valid_o (fill_valid_o),
+      .fill_req_o       (fill_req),
+      .fill_req_ready_i (fill_ready_i),
       .fill_beat_valid_i(fill_beat_valid_i),
-      .fill_beat_i     (fill_beat),
-      .copy_valid_o    (copy_valid),
-      .copy_idx_o      (copy_idx),
-      .copy_data_i     (copy_data),
-      .copy_poison_i   (copy_poison),
-      .wb_done_count_i (done_count),
-      .rsp_valid_o     (rsp_valid),
-      .rsp_port_o      (rsp_port),
-      .rsp_line_o      (rsp_line),
-      .rsp_pop_i       (rsp_pop_i),
-      .idle_o          (mshr_idle)
+      .fill_beat_i      (fill_beat),
+      .copy_valid_o     (copy_valid),
+      .copy_idx_o       (copy_idx),
+      .copy_data_i      (copy_data),
+      .copy_poison_i    (copy_poison),
+      .wb_done_count_i  (done_count),
+      .rsp_valid_o      (rsp_valid),
+      .rsp_port_o       (rsp_port),
+      .rsp_line_o       (rsp_line),
+      .rsp_pop_i        (rsp_pop_i),
+      .idle_o           (mshr_idle)
   );
 
   hyd_wbb #(
@@ -305,14 +305,14 @@ module hyd_mshr_prop #(
   logic [IdxBits-1:0] copy_mshr;
 
   always_comb begin
-    copy_found = 1'b0;
+    copy_found  = 1'b0;
     copy_expect = '0;
-    copy_mshr = '0;
+    copy_mshr   = '0;
     for (int unsigned i = 0; i < Mshrs; i++) begin
       if (copy_owed_q[i] && copy_src_q[i] == WbbBits'(copy_idx)) begin
-        copy_found = 1'b1;
+        copy_found  = 1'b1;
         copy_expect = copy_token_q[i];
-        copy_mshr = IdxBits'(i);
+        copy_mshr   = IdxBits'(i);
       end
     end
   end
@@ -412,7 +412,7 @@ module hyd_mshr_prop #(
           wbb_sent_q[e] <= 1'b0;
           wbb_line_q[e] <= wbb_line[bank].line;
           wbb_full_q[e] <= victim_full_i[bank];
-          wbb_gen_q[e] <= wbb_gen_q[e] + 1'b1;
+          wbb_gen_q[e]  <= wbb_gen_q[e] + 1'b1;
         end
       end
       wbb_alloc_ptr_q <= wbb_alloc_ptr_q + WbbBits'(wbb_write[0]) + WbbBits'(wbb_write[1]);
@@ -563,8 +563,13 @@ module hyd_mshr_prop #(
     assert property (free_ok[bank] |-> !busy[IdxBits'(free_idx[bank])])
     else $error("MSHR %0d offered to bank %0d while busy", free_idx[bank], bank);
     assert property (copy[bank] |-> young_found[bank] && WbbBits'(youngest_idx[bank]) == young[bank])
-    else $error("bank %0d copies entry %0d, the youngest of its line is %0d", bank,
-                youngest_idx[bank], young[bank]);
+    else
+      $error(
+          "bank %0d copies entry %0d, the youngest of its line is %0d",
+          bank,
+          youngest_idx[bank],
+          young[bank]
+      );
   end
   assert property (alloc[0] && alloc[1] && free_ok[0] && free_ok[1] |-> free_idx[0] != free_idx[1])
   else $error("MSHR %0d offered to both banks", free_idx[0]);
@@ -584,8 +589,10 @@ module hyd_mshr_prop #(
   assert property (wb_valid_o |-> wbb_held_q[wbb_send_ptr_q] && !wbb_sent_q[wbb_send_ptr_q] &&
                    wb.data[TokenWidth-1:0] == {wbb_gen_q[wbb_send_ptr_q], wbb_send_ptr_q} &&
                    wb.line == wbb_line_q[wbb_send_ptr_q])
-  else $error("write-back %h out of order, expected entry %0d", wb.data[TokenWidth-1:0],
-              wbb_send_ptr_q);
+  else
+    $error(
+        "write-back %h out of order, expected entry %0d", wb.data[TokenWidth-1:0], wbb_send_ptr_q
+    );
   assert property (quiet_q == QuietWidth'(WbbEntries + 2) |-> wbb_idle && reserve_ok_o == '1)
   else $error("write-back buffer holds entries after it drained");
 `endif

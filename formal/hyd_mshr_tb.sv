@@ -78,8 +78,8 @@ module hyd_mshr_tb;
   task automatic draw_fill_beat(int unsigned percent);
     int unsigned first;
     fill_beat_valid = 1'b0;
-    fill_beat_idx = '0;
-    fill_beat_half = 1'b0;
+    fill_beat_idx   = '0;
+    fill_beat_half  = 1'b0;
     if (($urandom % 100) >= percent) begin
       return;
     end
@@ -88,8 +88,8 @@ module hyd_mshr_tb;
       int unsigned pick = (first + step) % (2 * Mshrs);
       if (fill_owed[pick/2][pick%2]) begin
         fill_beat_valid = 1'b1;
-        fill_beat_idx = IdxBits'(pick / 2);
-        fill_beat_half = 1'(pick % 2);
+        fill_beat_idx   = IdxBits'(pick / 2);
+        fill_beat_half  = 1'(pick % 2);
         break;
       end
     end
@@ -159,7 +159,7 @@ module hyd_mshr_tb;
         fill_ready = ($urandom % 100) < memory_percent;
         draw_fill_beat(memory_percent);
         wb_ready = ($urandom % 100) < memory_percent;
-        wb_done = wb_owed && ($urandom % 100) < memory_percent;
+        wb_done  = wb_owed && ($urandom % 100) < memory_percent;
         for (int unsigned port = 0; port < NumPorts; port++) begin
           rsp_pop[port] = rsp_held[port] && ($urandom % 100) < 60;
         end
@@ -171,7 +171,7 @@ module hyd_mshr_tb;
     end
 
     // Drain
-    op_valid = '0;
+    op_valid   = '0;
     pass_issue = '0;
     for (int unsigned cycle = 0; cycle < 2000; cycle++) begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -180,8 +180,8 @@ module hyd_mshr_tb;
       fill_ready = 1'b1;
       draw_fill_beat(100);
       wb_ready = 1'b1;
-      wb_done = wb_owed;
-      rsp_pop = rsp_held;
+      wb_done  = wb_owed;
+      rsp_pop  = rsp_held;
       @(negedge clk);
     end
     if (!u_prop.mshr_idle || !u_prop.wbb_idle) begin

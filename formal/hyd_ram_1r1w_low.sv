@@ -1,8 +1,4 @@
-// Proof model of the 1R1W RAM wrapper that stores only the low bits of a word
-//
-// The proofs follow data by a short token in the low bits, so the upper bits
-// read back as zero and the solver carries a few bits per row. Timing is that
-// of the wrapper: registered read data, old data on a read and write of one row.
+// Proof model of the 1R1W RAM wrapper that keeps only the low bits of a word
 module hyd_ram_1r1w #(
     parameter int unsigned Depth = 32,
     parameter int unsigned Width = 64,
@@ -34,6 +30,7 @@ module hyd_ram_1r1w #(
     end
   end
 
+  // Upper bits read as zero; the proofs compare only the token in the low bits
   assign rdata_o = Width'(rdata_q);
 
 endmodule

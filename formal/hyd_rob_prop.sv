@@ -16,26 +16,26 @@ module hyd_rob_prop #(
         ReqBufDepth: hyd_pkg::HydReducedCfg.ReqBufDepth
     }
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic                                                 alloc_i,
-    input  logic [                                   IdBits-1:0] alloc_id_i,
-    input  logic [                 hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
-    input  logic [                                          2:0] alloc_size_i,
-    input  logic [                 hyd_pkg::LineOffsetWidth-1:0] alloc_wrap_i,
-    input  logic [                   hyd_pkg::LineOffsetWidth:0] alloc_beats_i,
-    input  logic                                                 alloc_last_i,
-    input  logic                                                 beat_valid_i,
-    input  logic [                       $clog2(Entries)-1:0] beat_entry_i,
-    input  logic                                                 beat_half_i,
-    input  logic                                                 beat_err_i,
-    input  logic [                      hyd_pkg::DataWidth-1:0] beat_data_i,
-    input  logic                                                 r_ready_i,
-    input  logic                                                 track_i,
-    output logic                                                 free_valid_o,
-    output logic [                       $clog2(Entries)-1:0] free_idx_o,
-    output logic [                                Entries-1:0][1:0] owed_o,
-    output logic                                                 r_valid_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     alloc_i,
+    input  logic [                  IdBits-1:0]      alloc_id_i,
+    input  logic [hyd_pkg::LineOffsetWidth-1:0]      alloc_offset_i,
+    input  logic [                         2:0]      alloc_size_i,
+    input  logic [hyd_pkg::LineOffsetWidth-1:0]      alloc_wrap_i,
+    input  logic [  hyd_pkg::LineOffsetWidth:0]      alloc_beats_i,
+    input  logic                                     alloc_last_i,
+    input  logic                                     beat_valid_i,
+    input  logic [         $clog2(Entries)-1:0]      beat_entry_i,
+    input  logic                                     beat_half_i,
+    input  logic                                     beat_err_i,
+    input  logic [      hyd_pkg::DataWidth-1:0]      beat_data_i,
+    input  logic                                     r_ready_i,
+    input  logic                                     track_i,
+    output logic                                     free_valid_o,
+    output logic [         $clog2(Entries)-1:0]      free_idx_o,
+    output logic [                 Entries-1:0][1:0] owed_o,
+    output logic                                     r_valid_o
 );
   import hyd_pkg::*;
 
@@ -140,7 +140,7 @@ module hyd_rob_prop #(
       logic [OffsetWidth-1:0] offset, logic [2:0] size, logic [OffsetWidth-1:0] wrap);
     logic [OffsetWidth-1:0] bytes;
     logic [OffsetWidth-1:0] aligned;
-    bytes = OffsetWidth'(1) << size;
+    bytes   = OffsetWidth'(1) << size;
     aligned = offset & ~(bytes - 1'b1);
     return (aligned & ~wrap) | ((aligned + bytes) & wrap);
   endfunction
@@ -204,7 +204,7 @@ module hyd_rob_prop #(
       end
       if (tracked_pop) begin
         tracked_offset_q <= next_offset(tracked_offset_q, tracked_size_q, tracked_wrap_q);
-        tracked_left_q <= tracked_left_q - 1'b1;
+        tracked_left_q   <= tracked_left_q - 1'b1;
         if (tracked_left_q == owed_t'(1)) begin
           tracking_q <= 1'b0;
         end
@@ -238,11 +238,10 @@ module hyd_rob_prop #(
   assign early_ok = !(tracking_q && pop &&
       pop_token[TokenWidth-1-:GenWidth] == tracked_gen_q &&
       pop_token[IdxWidth-1:0] == tracked_idx_q) || tracked_pop;
-  assign order_ok = !tracked_pop ||
-      (pop_token == token(tracked_gen_q, tracked_half, tracked_idx_q) &&
-      tracked_arrived_q[tracked_half]);
-  assign resp_ok = !tracked_pop ||
-      r.resp == (tracked_err_q[tracked_half] ? RespSlverr : RespOkay);
+  assign order_ok = !tracked_pop || (pop_token == token(
+      tracked_gen_q, tracked_half, tracked_idx_q
+  ) && tracked_arrived_q[tracked_half]);
+  assign resp_ok = !tracked_pop || r.resp == (tracked_err_q[tracked_half] ? RespSlverr : RespOkay);
   assign last_ok = !tracked_pop || r.last == (tracked_last_q && tracked_left_q == owed_t'(1));
   assign reuse_ok = !free_valid_o || owed_q[free_idx_o] == '0;
   assign idle_ok = idle == (no_beats_owed && no_halves_owed);
@@ -292,20 +291,32 @@ module hyd_rob_prop #(
   assert property (tracking_q && pop && pop_token[TokenWidth-1-:GenWidth] == tracked_gen_q &&
                    pop_token[IdxWidth-1:0] == tracked_idx_q |-> tracked_pop)
   else $error("beat of entry %0d left ahead of its turn", tracked_idx_q);
-  assert property (tracked_pop |-> pop_token == token(tracked_gen_q, tracked_half, tracked_idx_q) &&
-                   tracked_arrived_q[tracked_half])
-  else $error("ID %0h returned %h, expected %h", r.id, pop_token,
-              token(tracked_gen_q, tracked_half, tracked_idx_q));
+  assert property (tracked_pop |-> pop_token == token(
+      tracked_gen_q, tracked_half, tracked_idx_q
+  ) && tracked_arrived_q[tracked_half])
+  else
+    $error(
+        "ID %0h returned %h, expected %h",
+        r.id,
+        pop_token,
+        token(
+            tracked_gen_q, tracked_half, tracked_idx_q
+        )
+    );
   assert property (tracked_pop |-> r.resp == (tracked_err_q[tracked_half] ? RespSlverr : RespOkay))
   else $error("entry %0d returned the wrong response", tracked_idx_q);
   assert property (tracked_pop |-> r.last == (tracked_last_q && tracked_left_q == owed_t'(1)))
-  else $error("entry %0d returned RLAST %0b with %0d beats left", tracked_idx_q, r.last,
-              tracked_left_q);
+  else
+    $error(
+        "entry %0d returned RLAST %0b with %0d beats left", tracked_idx_q, r.last, tracked_left_q
+    );
   assert property (free_valid_o |-> owed_q[free_idx_o] == '0)
   else $error("entry %0d offered while a beat is owed", free_idx_o);
   assert property (idle == (no_beats_owed && no_halves_owed))
-  else $error("idle %0b with beats owed %0b and halves owed %0b", idle, !no_beats_owed,
-              !no_halves_owed);
+  else
+    $error(
+        "idle %0b with beats owed %0b and halves owed %0b", idle, !no_beats_owed, !no_halves_owed
+    );
 `endif
 
 endmodule

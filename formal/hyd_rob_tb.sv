@@ -76,7 +76,7 @@ module hyd_rob_tb;
       default: alloc_wrap = LineOffsetWidth'($urandom) | bytes;
     endcase
     alloc_beats = (LineOffsetWidth + 1)'(1 + $urandom % MaxBeats);
-    alloc_last = 1'($urandom);
+    alloc_last  = 1'($urandom);
   endtask
 
   // Any owed half of any entry, picked from a random start
@@ -144,7 +144,7 @@ module hyd_rob_tb;
           beat_data[word*32+:32] = $urandom;
         end
         r_ready = ($urandom % 100) < ready_percent;
-        track = ($urandom % 3) == 0;
+        track   = ($urandom % 3) == 0;
         pieces += alloc;
         beats += beat_valid;
         pops += r_valid && r_ready;
@@ -153,7 +153,7 @@ module hyd_rob_tb;
     end
 
     // Drain
-    alloc = 1'b0;
+    alloc   = 1'b0;
     r_ready = 1'b1;
     for (int unsigned cycle = 0; cycle < 4 * Entries * MaxBeats; cycle++) begin
       draw_beat(100);

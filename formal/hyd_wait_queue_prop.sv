@@ -5,20 +5,20 @@ module hyd_wait_queue_prop #(
     parameter int unsigned IssueBound = 3,
     parameter int unsigned HeadLoad = 1
 ) (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  logic                                                    push_i,
-    input  logic [     hyd_pkg::PortIdWidth-1:0]                    push_port_i,
-    input  logic [     hyd_pkg::RobIdxWidth-1:0]                    push_tag_i,
-    input  logic                                                    push_wait_any_i,
-    input  logic [    hyd_pkg::MshrIdxWidth-1:0]                    push_wait_idx_i,
-    input  logic                                                    turn_away_i,
-    input  logic [hyd_pkg::HydReducedCfg.NumMshrs-1:0]              mshr_full_i,
-    input  logic                                                    reserved_i,
-    input  logic                                                    issue_i,
-    output logic                                                    head_ready_o,
-    output logic                                                    settle_o,
-    output logic                                                    fresh_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       push_i,
+    input  logic [           hyd_pkg::PortIdWidth-1:0] push_port_i,
+    input  logic [           hyd_pkg::RobIdxWidth-1:0] push_tag_i,
+    input  logic                                       push_wait_any_i,
+    input  logic [          hyd_pkg::MshrIdxWidth-1:0] push_wait_idx_i,
+    input  logic                                       turn_away_i,
+    input  logic [hyd_pkg::HydReducedCfg.NumMshrs-1:0] mshr_full_i,
+    input  logic                                       reserved_i,
+    input  logic                                       issue_i,
+    output logic                                       head_ready_o,
+    output logic                                       settle_o,
+    output logic                                       fresh_o
 );
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -160,8 +160,8 @@ module hyd_wait_queue_prop #(
         count++;
       end
       names_q <= names;
-      any_q <= any;
-      idx_q <= idx;
+      any_q   <= any;
+      idx_q   <= idx;
       count_q <= CountWidth'(count);
 
       if (head_leave && !requeue) begin
@@ -220,8 +220,7 @@ module hyd_wait_queue_prop #(
   assign rotate_ok = !rotate || (count_q > CountWidth'(1) && !inflight_q && !any_q[0] &&
       mshr_full_i[idx_q[0]] && !push);
   assign once_ok = !(head_leave && !requeue) || inside_q[names_q[0]];
-  assign ready_ok = !(head_valid && (head.wait_any || !mshr_full_i[head.wait_idx])) ||
-      head_ready_o;
+  assign ready_ok = !(head_valid && (head.wait_any || !mshr_full_i[head.wait_idx])) || head_ready_o;
   assign bound_ok = reserved_wait_q <= (WaitWidth + 1)'(IssueBound + HeadLoad);
   assign idle_ok = busy == (count_q != '0);
 

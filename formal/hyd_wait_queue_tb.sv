@@ -75,9 +75,9 @@ module hyd_wait_queue_tb;
     rst_n = 1'b1;
 
     for (int unsigned phase = 0; phase < NumPhases; phase++) begin
-      push_percent = 5 + ($urandom % 96);
+      push_percent  = 5 + ($urandom % 96);
       issue_percent = 5 + ($urandom % 96);
-      full_percent = $urandom % 100;
+      full_percent  = $urandom % 100;
       for (int unsigned cycle = 0; cycle < PhaseCycles; cycle++) begin
         for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
           if (($urandom % 8) == 0) begin

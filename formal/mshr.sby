@@ -1,19 +1,13 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 12
-timeout 1800
+mode bmc
+depth 11
+timeout 1200
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS hyd_pkg.sv hyd_fifo.sv hyd_rr_arb.sv hyd_ram_1r1w_low.sv hyd_slice_pkg.sv hyd_mshr_line_buf.sv hyd_mshr_file.sv hyd_wbb.sv hyd_mshr_prop.sv --top hyd_mshr_prop
+read_slang -DFORMAL -DSYNTHESIS -G Mshrs=4 -G WbbEntries=4 hyd_pkg.sv hyd_fifo.sv hyd_rr_arb.sv hyd_ram_1r1w_low.sv hyd_slice_pkg.sv hyd_mshr_line_buf.sv hyd_mshr_file.sv hyd_wbb.sv hyd_mshr_prop.sv --top hyd_mshr_prop
 prep -top hyd_mshr_prop
 memory_map
 

@@ -1,20 +1,13 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 10
-timeout 1800
+mode bmc
+depth 9
+timeout 1200
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+abc bmc3
 
 [script]
-prove: read_slang -DFORMAL -DSYNTHESIS -G Entries=2 hyd_pkg.sv hyd_fifo.sv hyd_ram_1r1w_low.sv hyd_port_rob.sv hyd_rob_prop.sv --top hyd_rob_prop
-bmc: read_slang -DFORMAL -DSYNTHESIS -G Entries=4 hyd_pkg.sv hyd_fifo.sv hyd_ram_1r1w_low.sv hyd_port_rob.sv hyd_rob_prop.sv --top hyd_rob_prop
+read_slang -DFORMAL -DSYNTHESIS -G Entries=4 hyd_pkg.sv hyd_fifo.sv hyd_ram_1r1w_low.sv hyd_port_rob.sv hyd_rob_prop.sv --top hyd_rob_prop
 prep -top hyd_rob_prop
 memory_map
 

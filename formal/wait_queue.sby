@@ -1,12 +1,9 @@
-[tasks]
-prove
-
 [options]
-prove: mode prove
+mode prove
 timeout 1800
 
 [engines]
-prove: abc pdr
+abc pdr
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS hyd_pkg.sv hyd_macro_pkg.sv hyd_ram_1r1w.sv hyd_slice_pkg.sv hyd_wait_queue.sv hyd_wait_queue_prop.sv --top hyd_wait_queue_prop
