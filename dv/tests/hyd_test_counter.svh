@@ -44,10 +44,10 @@ class hyd_test_counter_base extends hyd_test_ext;
 endclass
 
 // Both banks of a slice read one partition in every cycle, hits and then misses.
-// A port gets about one request every two cycles into a slice bank, because of the
-// four request credits per bank, so every port reads the slice of the phase and
-// alternates between its banks. That keeps both banks of the array build's slice
-// busy in every cycle, and three ports of the edge build in three cycles of four.
+// A port takes about one of these reads every two cycles, so every port reads the
+// slice of the phase and alternates between its banks. That keeps both banks of
+// the array build's slice busy in every cycle, and the three ports of the edge
+// build keep them busy in three cycles of four.
 class hyd_test_counter_both_banks extends hyd_test_counter_base;
   localparam int unsigned Part = 5;
   localparam int unsigned SetsPerBank = 16;
