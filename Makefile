@@ -224,6 +224,9 @@ FORMAL_SRC_mem-hold := rtl/common/hyd_pkg.sv rtl/common/hyd_fifo.sv rtl/common/h
 # Tasks of a proof with more than one configuration
 FORMAL_TASKS_fifo := depth2 depth3
 
+# Proofs kept beside their sources
+-include formal/formal.mk
+
 formal-start:
 	@rm -rf $(OUT)/results/formal
 
@@ -338,7 +341,7 @@ export COV_POINTS
 
 COV_RESULT = $(OUT)/results/$(COV_GROUP)
 cov_rtl = { head -n 1 $(1); grep -P "^C '\x01f\x02rtl/" $(1); } > $(2)
-cov_percent = awk '$$1 == "$(2):" { sub(/%/, "", $$3); print $$3 }' $(1)
+cov_percent = awk '$$1 == "$(2)" && $$2 == ":" { sub(/%/, "", $$3); print $$3 }' $(1)
 
 coverage-report: $(addprefix coverage-run-,$(COV_RUNS)) $(addprefix coverage-unit-,$(UNITS))
 	@cd $(COV_OUT) && if ls data/array.*.dat data/edge.*.dat > /dev/null 2>&1 && \

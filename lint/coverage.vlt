@@ -1,6 +1,7 @@
 `verilator_config
 
-// Coverage points go in the RTL only
+// Line and branch points go in the RTL only. Cover properties and covergroups of
+// the testbench keep their points.
 coverage_off -file "dv/*"
 
 // Every module stays a class of its own, so the slices and banks share one copy of
@@ -8,9 +9,8 @@ coverage_off -file "dv/*"
 no_inline -module "hyd_*"
 
 // Exclusions
-// Code between `ifndef SYNTHESIS and its `endif holds assertions and their helper
-// counters only, and the coverage report leaves it out without a line here. The
-// ranges below are source lines, so an edit above one must move it.
+// The coverage build defines SYNTHESIS, so assertion code needs no line here. The
+// ranges below are source lines, and an edit above one must move it.
 
 // tag_lsb and tag_bits size the tag RAM ports and are evaluated at elaboration only.
 coverage_off -file "rtl/common/hyd_pkg.sv" -lines 138-143
@@ -18,9 +18,6 @@ coverage_off -file "rtl/common/hyd_pkg.sv" -lines 138-143
 // addr_unhash has no caller in the RTL. The formal hash properties use it.
 coverage_off -file "rtl/common/hyd_pkg.sv" -lines 180-182
 
-// The six states of the bank map sequencer are the only values state_q is given,
-// so the two spare encodings and this default never occur.
-coverage_off -file "rtl/regs/hyd_regs.sv" -lines 561
-
-// Likewise for the six walker states.
+// The six walker states are the only values state_q is given, so the two spare
+// encodings and this default never occur.
 coverage_off -file "rtl/slice/hyd_walker.sv" -lines 202

@@ -69,12 +69,14 @@ root and writes to `build/`.
 | `make test BUILD=edge SEED=11` | the top-level tests on the edge build with seed 11 |
 | `make elab` | synthesis design rules: no latch, loop, undriven or multiply driven net |
 | `make formal` | the proofs of `formal/` and their assertions in simulation |
+| `make coverage` | Verilator line and branch coverage of the top-level tests of both builds, with the unit testbenches beside it, and the test plan's cover points |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/enabled.txt` |
 | `make model` | the two Murphi models (outside CI) |
 | `make synth` | full-size synthesis of both builds at the slow corner |
 
-`.ci/run` runs lint, test (both builds), elab, formal and the enabled mutants, and
-ends with a line `N passed, N failed`.
+`.ci/run` runs lint, test (both builds), elab, formal, coverage and the enabled
+mutants, and ends with a line `N passed, N failed`. The unit testbenches run
+from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 
 ## Measured results
 
