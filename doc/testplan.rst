@@ -400,8 +400,28 @@ and MSHR and write-back buffer ownership are not proved yet and are checked
 only by simulation. The protocol models run through ``make model`` outside
 CI.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of both builds and every
+unit testbench under Verilator with line, branch and user coverage, runs the
+whole test list and the Verilator runs of the unit testbenches, and merges
+the results. The goal is 90% of the RTL's lines and of its branches, taken
+from Verilator's own summary of the ``rtl/`` points of the top-level runs.
+The unit testbenches are reported beside that figure and do not count
+towards it. Assertion code is left out (the build defines ``SYNTHESIS``),
+and every other exclusion stands in ``lint/coverage.vlt`` with its reason.
+
 Cover points
 ------------
+
+Each cover point below is a cover property or a coverpoint of the same name
+in ``dv/tb/hyd_cover_*.sv``. Those modules are bound into the units, one file
+per unit, and read the units' ports wherever the ports carry the event.
+A point is met when every bin of it was hit in some top-level run of either
+build, as the coverage files record it. A point that is missed, or absent
+from the testbench, fails ``make coverage`` and stays in the known issues of
+the README with its reason until a test reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -419,6 +439,9 @@ Cover points
      - A read or a write merges into an MSHR.
    * - ``write_waits_for_reads``
      - A write waits for an MSHR that holds reads.
+   * - ``s1_outcome``
+     - Each S1 outcome of a request: hit, merge, wait for its MSHR,
+       allocate, wait for any MSHR, retry and parity error.
    * - ``mshr_full``
      - A request waits because every MSHR is busy.
    * - ``mshr_merge_full``
@@ -429,12 +452,18 @@ Cover points
      - A miss waits for the B of a partial write-back entry.
    * - ``fill_held_by_tracker``
      - A fill read is held for a write of its line.
+   * - ``writeback_full``
+     - The write-back buffer has no free entry.
    * - ``tracker_full``
      - The memory port has 64 writes outstanding.
    * - ``rob_full``
      - ARREADY is low because the reorder buffer is full.
    * - ``credits_exhausted``
-     - A port waits for a request-buffer credit.
+     - A port's read or write waits for a request-buffer credit, because
+       its entries in the target bank are full.
+   * - ``wait_queue_enter``, ``wait_queue_rotate``, ``wait_queue_leave``, ``wait_queue_full``
+     - A read enters a bank's wait queue, goes round it again, leaves it, or
+       finds it full.
    * - ``wrap_mid_line``
      - A WRAP burst starts in the middle of a line.
    * - ``r_interleave``
@@ -458,7 +487,9 @@ Cover points
    * - ``poison_wuser``, ``poison_ruser``
      - A poisoned word leaves on WUSER, or arrives on RUSER.
    * - ``ecc_single``, ``ecc_double``, ``tag_parity``
-     - Each error kind is detected.
+     - Each error kind of a slice is detected.
+   * - ``mem_error_fill``, ``mem_error_write``
+     - SLVERR and DECERR arrive on a fill and on a write-back.
    * - ``bankmap_accept``, ``bankmap_reject``, ``bankmap_mid_burst``
      - A bank map write is committed, rejected, or drains a half-received
        burst.
@@ -476,5 +507,8 @@ Cover points
    * - ``reset_mid_traffic``, ``first_cycle_access``
      - Reset with requests outstanding, and a handshake in the first cycle
        the ports accept.
+   * - ``reset_state``
+     - Reset asserted during initialization, idle, traffic, maintenance, a
+       bank map drain and a power-fail flush.
    * - ``edge_arbitration``
      - Both edge slices request the shared memory port in one cycle.
