@@ -341,7 +341,7 @@ export COV_POINTS
 
 COV_RESULT = $(OUT)/results/$(COV_GROUP)
 cov_rtl = { head -n 1 $(1); grep -P "^C '\x01f\x02rtl/" $(1); } > $(2)
-cov_percent = awk '$$1 == "$(2)" && $$2 == ":" { sub(/%/, "", $$3); print $$3 }' $(1)
+cov_percent = awk -v name=$(2) '$$1 == name && $$2 == ":" { sub(/%/, "", $$3); print $$3 }' $(1)
 
 coverage-report: $(addprefix coverage-run-,$(COV_RUNS)) $(addprefix coverage-unit-,$(UNITS))
 	@cd $(COV_OUT) && if ls data/array.*.dat data/edge.*.dat > /dev/null 2>&1 && \

@@ -82,8 +82,8 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 
 Each figure comes from the make target in the last column (for tests, the test's
 `MEASURE` lines). The test, mutant and synthesis figures were taken on the RTL of
-the commit that added this table, and the coverage figure before the last
-changes to the slice's issue stage and the port's ready queues.
+the commit that added this table, and the coverage figures on the tree that
+added the test plan's cover points.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
@@ -97,11 +97,15 @@ changes to the slice's issue stage and the port's ready queues.
 | power-fail flush under continuing write misses | ends | 4,382 cycles | `sr2_power_fail_under_writes`, `make test` |
 | array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | misses by 31 ps, 1,504,994 cells, 314,942 flops | `make synth` |
 | edge build, same | 2.5 ns met | misses by 66 ps, 714,426 cells, 143,298 flops | `make synth` |
-| RTL lines and branches hit (array build, Verilator) | 90% | 99.6% of lines, 99.0% of branches | `make coverage` |
+| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 97.7% of line points, 98.1% of branches | `make coverage` |
+| test plan cover points met | every one | 46 of 53, 7 listed below | `make coverage` |
 | mutants killed | every row killed or proved equivalent | 23 killed, 1 proved equivalent, 1 waived, 5 listed below | `make mutants` |
 
-Verilator places coverage points only in procedural code, so the coverage figure
-counts about 3,000 of the RTL's 12,800 lines. The synthesis figures are the tool's
+Verilator places a line point on each block of procedural code, so the coverage
+figure counts 1,417 blocks and 2,286 branch arms. With the unit testbenches
+added it is 97.7% of lines and 97.9% of branches. `make coverage` took 16
+minutes with `JOBS=2` on a shared 8-core machine, most of it in the two
+testbench builds. The synthesis figures are the tool's
 estimate after buffering. Its timing before any repair, with ideal clocks, shows a
 worst slack of -1.46 ns on the array build.
 
@@ -122,8 +126,14 @@ A release needs each of these closed.
 - Both builds miss 400 MHz by 31 ps (array) and 66 ps (edge) in the synthesis
   estimate. The latest paths now run from the partition settings and the tag RAM
   into S2 of the other bank.
-- The testbench has none of the test plan's cover points yet, so `make coverage`
-  fails on them although lines and branches pass.
+- `make coverage` fails on seven of the test plan's cover points. No test keeps 64
+  writes waiting for B on one memory port (`tracker_full`), holds a partition at
+  its cap above its high watermark with no maintenance running (`cap_clean`), or
+  asserts reset during initialization or on an idle cache (`reset_state`). The
+  four wait-queue points wait for the issue stage's read wait queue.
+- `hr2_mshr_reservation` fails on the edge build under Verilator in `make coverage`:
+  the read behind busy MSHRs returns its first beat 2,913 cycles after AR, against
+  a bound of 2,720.
 - Mutants m06 and m11 survive and need tests: a bank map write while a read miss of
   an empty cache is in flight, and a miss to a line whose partial write-back entry
   waits unsent in the slice. The equivalence proofs of m19, m22 and m23 (loop bounds
