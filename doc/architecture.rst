@@ -592,9 +592,10 @@ it waits for:
 A freed MSHR is reserved for exactly one waiter, so no lookup is lost to a
 race for it. The waiters of a bank are its queue head and its write entries
 that wait for any MSHR. Each bank reports the stamp of its oldest waiter
-through a register, and ``hyd_mshr_reserve`` gives each bank with a waiter
-one free MSHR, or when only one is free, the bank with the older waiter. The
-bank issues its oldest waiter once with that MSHR's index, and S1 allocates
+through a register, and ``hyd_mshr_reserve`` reserves a free MSHR for the
+bank with the older waiter, one reservation per cycle and one per bank at a
+time. A bank that holds a reservation reports its next waiter, so a younger
+waiter of the other bank never takes an MSHR ahead of it. The bank issues its oldest waiter once with that MSHR's index, and S1 allocates
 exactly that MSHR if the line still misses. The reservation ends when that
 lookup is settled, whatever its outcome, or when the bank has no waiter left.
 Reserved MSHRs are kept out of the free pool that other misses allocate from,
@@ -1137,9 +1138,9 @@ bank sees about 0.4 first lookups, 0.11 fill passes (32 MSHRs over a
 
 The target is not met yet. With the wait queue and the reservations in place,
 ``make test-run-load_80.1.known BUILD=array`` measured a worst hit wait of 56
-cycles in the mixed phase and 86 cycles in the miss-heavy phase, against the
+cycles in the mixed phase and 102 cycles in the miss-heavy phase, against the
 specification's 40, and ``make test-run-dr06_small_caps.1.known BUILD=array``
-measured 527 cycles. In load_80 the hits wait at issue, behind older
+measured 705 cycles. In load_80 the hits wait at issue, behind older
 requests and fill passes of their bank. A fill pass holds lookups off the
 bank for the two cycles after it issues (the data array at S3 and the tag RAM
 at S2), so a pass costs three issue cycles, and in the miss-heavy phase,

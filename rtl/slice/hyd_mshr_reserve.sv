@@ -1,10 +1,10 @@
-// MSHR reservations for the oldest waiter of each bank
+// MSHR reservations for the oldest waiter of a slice
 //
 // A bank whose queue head or a write entry waits for any MSHR reports its
-// oldest such waiter through a register. A free MSHR is then reserved for that
-// bank, for the older of the two waiters when only one is left, and the bank
-// issues the waiter once with the reserved index. The reservation ends when
-// that lookup is settled in S1 or when the bank hands it back.
+// oldest such waiter through a register. A free MSHR is reserved for the bank
+// with the older waiter, and the bank issues that waiter once with the
+// reserved index. The reservation ends when that lookup is settled in S1 or
+// when the bank hands it back.
 module hyd_mshr_reserve
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -31,11 +31,10 @@ module hyd_mshr_reserve
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] token_idx_q;
   logic [NumMshrs-1:0] candidate;
   logic [IdxBits-1:0] low;
-  logic [IdxBits-1:0] high;
   logic any;
+  logic older_bank;
   logic [BanksPerSlice-1:0] want;
   logic [BanksPerSlice-1:0] grant;
-  logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] grant_idx;
 
   always_comb begin
     reserved_o = '0;
@@ -55,36 +54,25 @@ module hyd_mshr_reserve
         candidate[IdxBits'(pool_idx_i[bank])] = 1'b0;
       end
     end
-    low  = '0;
-    high = '0;
+    low = '0;
     for (int i = NumMshrs - 1; i >= 0; i--) begin
       if (candidate[i]) begin
         low = IdxBits'(i);
       end
     end
-    for (int i = 0; i < NumMshrs; i++) begin
-      if (candidate[i]) begin
-        high = IdxBits'(i);
-      end
-    end
     any = |candidate;
   end
 
-  // With one MSHR left and both banks waiting, the older waiter takes it
+  // Only the bank whose waiter is the older of the two may take a free MSHR,
+  // equal stamps going to bank 0. A bank that holds a reservation reports its
+  // next waiter, so the other bank's younger waiter can't slip in between.
   always_comb begin
+    older_bank = age_older(waiter_age_i[1], waiter_age_i[0]);
     want = waiter_valid_i & ~token_valid_q;
     grant = '0;
-    grant_idx[0] = MshrIdxWidth'(low);
-    grant_idx[1] = MshrIdxWidth'(high);
     if (any) begin
-      if (&want) begin
-        if (low != high) begin
-          grant = '1;
-        end else if (age_older(waiter_age_i[1], waiter_age_i[0])) begin
-          grant[1] = 1'b1;
-        end else begin
-          grant[0] = 1'b1;
-        end
+      if (&waiter_valid_i) begin
+        grant[older_bank] = want[older_bank];
       end else begin
         grant = want;
       end
@@ -101,7 +89,7 @@ module hyd_mshr_reserve
           token_valid_q[bank] <= 1'b0;
         end else if (grant[bank]) begin
           token_valid_q[bank] <= 1'b1;
-          token_idx_q[bank]   <= grant_idx[bank];
+          token_idx_q[bank]   <= MshrIdxWidth'(low);
         end
       end
     end
@@ -122,12 +110,14 @@ module hyd_mshr_reserve
     // in the next cycle
     assert property (token_valid_q[bank] && !free_i[IdxBits'(token_idx_q[bank])] |-> done_i[bank])
     else $error("hyd_mshr_reserve: reserved MSHR %0d taken by another request", token_idx_q[bank]);
-    assert property (grant[bank] |-> candidate[IdxBits'(grant_idx[bank])])
+    assert property (grant[bank] |-> candidate[low])
     else $error("hyd_mshr_reserve: reservation of an MSHR that is not free");
   end
 
   assert property (&token_valid_q |-> token_idx_q[0] != token_idx_q[1])
   else $error("hyd_mshr_reserve: one MSHR reserved for both banks");
+  assert property ($onehot0(grant))
+  else $error("hyd_mshr_reserve: two reservations in one cycle");
 `endif
 
 endmodule
