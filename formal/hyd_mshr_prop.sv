@@ -75,7 +75,6 @@ module hyd_mshr_prop #(
   logic [NumBanks-1:0] alloc_intent;
   logic [NumBanks-1:0] free_ok;
   logic [NumBanks-1:0][MshrIdxWidth-1:0] free_idx;
-  logic free_any;
   hyd_mshr_upd_t [NumBanks-1:0] upd;
   hyd_mshr_view_t [NumBanks-1:0] view;
   logic [NumBanks-1:0][MshrIdxWidth-1:0] view_idx;
@@ -119,7 +118,9 @@ module hyd_mshr_prop #(
       .alloc_intent_i   (alloc_intent),
       .free_ok_o        (free_ok),
       .free_idx_o       (free_idx),
-      .free_any_o       (free_any),
+      .reserved_i       ('0),
+      .free_o           (),
+      .full_o           (),
       .upd_i            (upd),
       .view_idx_i       (view_idx),
       .view_o           (view),
