@@ -13,10 +13,10 @@ no_inline -module "hyd_*"
 // ranges below are source lines, and an edit above one must move it.
 
 // tag_lsb and tag_bits size the tag RAM ports and are evaluated at elaboration only.
-coverage_off -file "rtl/common/hyd_pkg.sv" -lines 138-143
+coverage_off -file "rtl/common/hyd_pkg.sv" -lines 159-164
 
 // addr_unhash has no caller in the RTL. The formal hash properties use it.
-coverage_off -file "rtl/common/hyd_pkg.sv" -lines 180-182
+coverage_off -file "rtl/common/hyd_pkg.sv" -lines 201-203
 
 // The six walker states are the only values state_q is given, so the two spare
 // encodings and this default never occur.
