@@ -49,7 +49,7 @@ HEADER = """\
 # draws only add rows. A row leaves the table only when it no longer builds or its
 # line is gone. A survivor gets a new test, or a reason in the waiver column (two
 # waivers at most).
-# test: unit:<unit> runs dv/unit/<unit>/run.sh, top:<test>[:<build>[:<seed>]] runs
+# test: unit:<unit> runs make test-unit-<unit> (dv/unit/run.sh), top:<test>[:<build>[:<seed>]] runs
 # one top-level test (array build and the seed of the test list by default).
 id\tunit\tclass\tfile\tline\told\tnew\ttest\twaiver
 """
