@@ -328,11 +328,13 @@ An AR that finds the queue empty and the splitter free goes straight into the
 splitter, which keeps the idle path at two cycles.
 
 Each AR and AW is stamped with the port's age count in its handshake cycle,
-and every line request of the burst carries the stamp. The count is 12 bits
+and every line request of the burst carries the stamp. The count is 16 bits
 wide, starts at zero after reset and steps every cycle, so it is the same in
 every port and stamps of different ports can be compared. Two stamps compare
-correctly while they are less than 2,048 cycles apart, which no request in
-flight comes near.
+correctly while they are less than 32,768 cycles apart. A read behind a full
+set of busy MSHRs with a slow memory can wait more than 3,000 cycles
+(``hr2_mshr_reservation``), which a 12-bit count would already misorder, so we
+keep the wider count.
 
 A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.

@@ -48,7 +48,7 @@ package hyd_pkg;
   localparam int unsigned KindWrite = 1;
 
   // Age stamps, taken at the port's AR or AW handshake from a free-running count
-  localparam int unsigned AgeWidth = 12;
+  localparam int unsigned AgeWidth = 16;
 
   // AXI widths
   localparam int unsigned ReqIdWidth = 8;
