@@ -499,7 +499,8 @@ per unit, and read the units' ports wherever the ports carry the event.
 A point is met when every bin of it was hit in some top-level run of either
 build, as the coverage files record it. A point that is missed, or absent
 from the testbench, fails ``make coverage`` and stays in the known issues of
-the README with its reason until a test reaches it.
+the README with its reason until a test reaches it. The report takes the
+names from the first line of each row, so a row keeps all its names there.
 
 .. list-table::
    :header-rows: 1
@@ -508,7 +509,7 @@ the README with its reason until a test reaches it.
    * - Cover point
      - Reached when
    * - ``read_hit``, ``read_miss``
-     - A read line request hits or allocates.
+     - A read line request hits, or misses and allocates an MSHR.
    * - ``write_hit_clean``, ``write_hit_dirty``
      - A write hits a clean or a dirty line.
    * - ``full_line_write_miss``
@@ -524,26 +525,36 @@ the README with its reason until a test reaches it.
      - A request waits because every MSHR is busy.
    * - ``mshr_merge_full``
      - A request waits because its MSHR holds four merged requests.
-   * - ``queue_enter_no_mshr``, ``queue_enter_merge_full``,
-       ``queue_enter_behind``
-     - A read enters its bank's wait queue because no MSHR was free, because
-       its line's MSHR was full, or because the queue held a read.
-   * - ``queue_head_allocate``, ``queue_head_hit``, ``queue_head_merge``
-     - The queue head is accepted by allocating, hitting or merging.
-   * - ``queue_head_rotate``
-     - A blocked head goes to the tail.
-   * - ``queue_depth_16``, ``queue_depth_64``
-     - A bank's wait queue holds 16, or 64, reads.
-   * - ``reserve_to_head``, ``reserve_to_write``, ``reserve_other_bank``
-     - A freed MSHR is reserved for a queue head, for a waiting write, or
-       for a waiter of the other bank.
+   * - ``wait_queue_enter``
+     - A read leaves its request entry for the bank's wait queue because no
+       MSHR was free (``no_mshr``), because its line's MSHR held four merged
+       requests (``merge_full``), or because the queue already held reads
+       (``behind``).
+   * - ``wait_queue_rotate``
+     - The queue head goes back to the tail, because the MSHR it waits for is
+       still full while other reads wait, or because S1 turned it away again.
+   * - ``wait_queue_leave``
+     - S1 accepts the queue head, which allocates an MSHR, hits or merges.
+   * - ``wait_queue_high_water``
+     - A bank's wait queue holds 16 reads, and 64 reads. The queue has an
+       entry for every read the ports can have outstanding and never fills,
+       so these depths stand in for a full queue.
+   * - ``req_entries_full``
+     - All read entries, or all write entries, of one port in a bank are
+       taken.
+   * - ``reserve_to_head``, ``reserve_to_write``
+     - A queue head, or a write that waits for any MSHR, is looked up with
+       the MSHR reserved for it.
+   * - ``reserve_both_banks``
+     - An MSHR is reserved while both banks of the slice have a waiter, and
+       goes to the bank with the older one.
    * - ``reserve_pass_on``
      - A reserved waiter hits or merges, and its reservation passes on.
    * - ``head_takes_unreserved``
      - A queue head takes an MSHR that was free without a reservation.
    * - ``park_same_id``, ``park_release``
-     - A read is parked at the port behind a same-ID read of its line, and
-       is released by that read's first beat.
+     - A read is parked at the port behind an older same-ID read of its line,
+       and is released to its slice once that read's first beat is in.
    * - ``copy_from_writeback``
      - A miss copies its fill from a write-back entry with a full mask.
    * - ``wait_partial_writeback``
@@ -559,9 +570,6 @@ the README with its reason until a test reaches it.
    * - ``credits_exhausted``
      - A port's read or write waits for a request-buffer credit, because
        its entries in the target bank are full.
-   * - ``wait_queue_enter``, ``wait_queue_rotate``, ``wait_queue_leave``, ``wait_queue_full``
-     - A read enters a bank's wait queue, goes round it again, leaves it, or
-       finds it full.
    * - ``wrap_mid_line``
      - A WRAP burst starts in the middle of a line.
    * - ``r_interleave``

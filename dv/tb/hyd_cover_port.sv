@@ -1,4 +1,5 @@
-// Cover points of a requester port, from its AXI side, credits and reorder buffer
+// Cover points of a requester port, from its AXI side, credits, reorder buffer
+// and same-ID parking
 
 module hyd_cover_port
   import hyd_pkg::*;
@@ -65,6 +66,23 @@ module hyd_cover_port
   r_interleave: cover property (r_take && r_open_q && axi_rsp_i.r.id != r_id_q);
 endmodule
 
+module hyd_cover_port_park (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic alloc_i,
+    input logic park_i,
+    input logic unpark_valid_i,
+    input logic unpark_take_i
+);
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  park_same_id: cover property (alloc_i && park_i);
+  park_release: cover property (unpark_valid_i && unpark_take_i);
+endmodule
+
 bind hyd_port hyd_cover_port u_cover (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -73,4 +91,13 @@ bind hyd_port hyd_cover_port u_cover (
     .rob_free_valid_i(rob_free_valid),
     .rd_wait_credit_i((u_ar.slot_valid_q & ~u_ar.slot_ready) != '0),
     .wr_wait_credit_i(wr_req_valid && !wr_credit_ok)
+);
+
+bind hyd_port_park hyd_cover_port_park u_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_i       (alloc_i),
+    .park_i        (park_o),
+    .unpark_valid_i(unpark_valid_o),
+    .unpark_take_i (unpark_take_i)
 );

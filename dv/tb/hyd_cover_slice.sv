@@ -1,4 +1,5 @@
-// Cover points of the slice's cleaner, write-back buffer and partition counters
+// Cover points of the slice's cleaner, write-back buffer, partition counters and
+// MSHR reservations
 
 module hyd_cover_slice
   import hyd_pkg::*;
@@ -52,6 +53,35 @@ module hyd_cover_part_counters
   zero_share: cover property ((dirty_req_i & zero_share_i) != '0);
 endmodule
 
+module hyd_cover_mshr_reserve
+  import hyd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [BanksPerSlice-1:0] waiter_valid_i,
+    input logic [BanksPerSlice-1:0] token_valid_i
+);
+  logic [BanksPerSlice-1:0] token_valid_q;
+  logic both_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_valid_q  <= '0;
+      both_waiting_q <= 1'b0;
+    end else begin
+      token_valid_q  <= token_valid_i;
+      both_waiting_q <= &waiter_valid_i;
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  reserve_both_banks: cover property (both_waiting_q && ((token_valid_i & ~token_valid_q) != '0));
+endmodule
+
 bind hyd_slice hyd_cover_slice u_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -72,4 +102,11 @@ bind hyd_part_counters hyd_cover_part_counters u_cover (
     .rst_ni      (rst_ni),
     .dirty_req_i (dirty_req_i),
     .zero_share_i({cap_share[dirty_part_i[1]] == '0, cap_share[dirty_part_i[0]] == '0})
+);
+
+bind hyd_mshr_reserve hyd_cover_mshr_reserve u_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .waiter_valid_i(waiter_valid_i),
+    .token_valid_i (token_valid_o)
 );
