@@ -113,6 +113,7 @@ package hyd_tb_pkg;
   `include "hyd_test_counter.svh"
   `include "hyd_test_mutant.svh"
   `include "hyd_test_queue_model.svh"
+  `include "hyd_test_cover.svh"
   `include "hyd_test_registry.svh"
 
 endpackage

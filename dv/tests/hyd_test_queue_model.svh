@@ -503,6 +503,6 @@ function automatic hyd_test_base create_queue_model_test(string name, hyd_env en
       sees_free = new(env);
       return sees_free;
     end
-    default: return null;
+    default: return create_cover_test(name, env);
   endcase
 endfunction
