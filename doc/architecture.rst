@@ -328,11 +328,17 @@ An AR that finds the queue empty and the splitter free goes straight into the
 splitter, which keeps the idle path at two cycles.
 
 Each AR and AW is stamped with the port's age count in its handshake cycle,
-and every line request of the burst carries the stamp. The count is 12 bits
+and every line request of the burst carries the stamp. The count is 14 bits
 wide, starts at zero after reset and steps every cycle, so it is the same in
 every port and stamps of different ports can be compared. Two stamps compare
-correctly while they are less than 2,048 cycles apart, which no request in
-flight comes near.
+correctly while they are less than 8,192 cycles apart. A read can wait behind
+every read and write that the ports can have ahead of it in a slice, about
+ten fill times in the array build (3,400 cycles with a 300-cycle memory), so
+the window leaves room for a memory round trip of about 800 cycles. A stamp
+held past the window is ranked younger than later arrivals, and the age
+matrix can then hold a loop (three waiters of a bank each older than the
+next). No waiter is oldest, so none may use the bank's reserved MSHR, and the
+slice stops.
 
 A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
@@ -1003,7 +1009,7 @@ wrapper. The simulation models of the macros are the project's own, and
      - 4 fakeregfile_128x64
    * - read wait queue
      - bank
-     - 256 x 67 bits (192 in the edge build)
+     - 256 x 69 bits (192 in the edge build)
      - 1R1W
      - 4 fakeregfile_128x64
 

@@ -199,7 +199,7 @@ module hyd_rsp_return_prop #(
     ack_q <= slice_ack_i;
   end
 
-  // Stamps of offered lines were taken in the last 2,048 cycles, as in the block,
+  // Stamps of offered lines were taken in the last 8,192 cycles, as in the block,
   // where no line waits that long. Only then do they have an order.
   logic [AgeWidth-1:0] now_q;
   logic [Slices-1:0][Ports-1:0] stamp_legal;

@@ -47,8 +47,11 @@ package hyd_pkg;
   localparam int unsigned KindRead = 0;
   localparam int unsigned KindWrite = 1;
 
-  // Age stamps, taken at the port's AR or AW handshake from a free-running count
-  localparam int unsigned AgeWidth = 12;
+  // Age stamps, taken at the port's AR or AW handshake from a free-running count.
+  // Two stamps compare correctly while they are less than 8,192 cycles apart. A
+  // read can wait about ten fill times behind the requests ahead of it (3,400
+  // cycles with a 300-cycle memory), so 12 bits were not enough.
+  localparam int unsigned AgeWidth = 14;
 
   // AXI widths
   localparam int unsigned ReqIdWidth = 8;

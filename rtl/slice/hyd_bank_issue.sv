@@ -674,6 +674,10 @@ module hyd_bank_issue
   else $error("hyd_bank_issue: reservation used by a request that does not wait for it");
   assert property (issue_token |=> token_spent_q)
   else $error("hyd_bank_issue: reservation used twice");
+  // Stamps held past their window leave the matrix without an order, and the
+  // bank would sit on its reservation with no waiter allowed to use it
+  assert property (waiter != '0 |-> $onehot(oldest_waiter))
+  else $error("hyd_bank_issue: waiters for any MSHR have no single oldest");
   assert property (NumSlots <= (1 << SlotIdxWidth))
   else $error("hyd_bank_issue: too many issue slots");
 `endif
