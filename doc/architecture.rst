@@ -331,10 +331,15 @@ Each AR and AW is stamped with the port's age count in its handshake cycle,
 and every line request of the burst carries the stamp. The count is 16 bits
 wide, starts at zero after reset and steps every cycle, so it is the same in
 every port and stamps of different ports can be compared. Two stamps compare
-correctly while they are less than 32,768 cycles apart. A read behind a full
-set of busy MSHRs with a slow memory can wait more than 3,000 cycles
-(``hr2_mshr_reservation``), which a 12-bit count would already misorder, so we
-keep the wider count.
+correctly while they are less than 32,768 cycles apart. A read can wait behind
+every read and write that the ports can have ahead of it in a slice, about
+ten fill times in the array build (3,400 cycles with a 300-cycle memory), so
+the window leaves room for a memory round trip of about 3,000 cycles. A stamp
+held past the window is ranked younger than later arrivals, and the age
+matrix can then hold a loop (three waiters of a bank each older than the
+next). No waiter is oldest, so none may use the bank's reserved MSHR, and the
+slice stops. A 12-bit count did exactly that in ``hr2_mshr_reservation`` on
+the edge build.
 
 A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
@@ -1005,7 +1010,7 @@ wrapper. The simulation models of the macros are the project's own, and
      - 4 fakeregfile_128x64
    * - read wait queue
      - bank
-     - 256 x 67 bits (192 in the edge build)
+     - 256 x 71 bits (192 in the edge build)
      - 1R1W
      - 4 fakeregfile_128x64
 

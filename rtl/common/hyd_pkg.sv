@@ -47,7 +47,10 @@ package hyd_pkg;
   localparam int unsigned KindRead = 0;
   localparam int unsigned KindWrite = 1;
 
-  // Age stamps, taken at the port's AR or AW handshake from a free-running count
+  // Age stamps, taken at the port's AR or AW handshake from a free-running count.
+  // Two stamps compare correctly while they are less than 32,768 cycles apart. A
+  // read can wait about ten fill times behind the requests ahead of it (3,400
+  // cycles with a 300-cycle memory), so 12 bits were not enough.
   localparam int unsigned AgeWidth = 16;
 
   // AXI widths
