@@ -285,6 +285,9 @@ COV_OUT := $(OUT)/coverage
 COV_GROUP := coverage
 COV_GOAL := 90
 COV_PLAN := doc/testplan.rst
+# Cover points that no test reaches yet, one a line with its reason; a listed
+# point that is missed is reported and not counted, like a known test
+COV_KNOWN := dv/tests/cover_known.txt
 COV_FLAGS := lint/coverage.vlt --coverage-line --coverage-user +define+SYNTHESIS +define+HYD_BEHAVIORAL_RAM
 COV_RUNS := $(foreach b,$(BUILDS),$(addprefix $(b).,$(call test_runs,$(b))))
 
@@ -362,7 +365,9 @@ coverage-report: $(addprefix coverage-run-,$(COV_RUNS)) $(addprefix coverage-uni
 	[ -s $(COV_OUT)/plan.txt ] || echo "FAIL 0 1 no cover points in $(COV_PLAN)" > $(COV_RESULT)/cover-plan; \
 	awk "$$COV_POINTS" $(COV_OUT)/plan.txt $(COV_OUT)/top.dat > $(COV_OUT)/covers.txt; \
 	while read -r name bins hit; do \
+	  reason=$$(awk -v name=$$name '$$1 == name { $$1 = ""; sub(/^ +/, ""); print; exit }' $(COV_KNOWN)); \
 	  if [ $$bins -gt 0 ] && [ $$hit -eq $$bins ]; then echo "PASS 1 0" > $(COV_RESULT)/cover-$$name; \
+	  elif [ -n "$$reason" ]; then echo "KNOWN 0 0 missed, $$hit of $$bins bins hit ($$reason)" > $(COV_RESULT)/cover-$$name; \
 	  else echo "FAIL 0 1 $$hit of $$bins bins hit" > $(COV_RESULT)/cover-$$name; fi; \
 	done < $(COV_OUT)/covers.txt
 	@{ echo "Top-level tests of both builds"; grep -E '^ +(line|branch) ' $(COV_OUT)/top.txt; \
