@@ -1152,14 +1152,39 @@ bank sees about 0.4 first lookups, 0.11 fill passes (32 MSHRs over a
 
 The target is not met yet. With the wait queue and the reservations in place,
 ``make test-run-load_80.1.known BUILD=array`` measured a worst hit wait of 56
-cycles in the mixed phase and 102 cycles in the miss-heavy phase, against the
-specification's 40, and ``make test-run-dr06_small_caps.1.known BUILD=array``
-measured 705 cycles. In load_80 the hits wait at issue, behind older
-requests and fill passes of their bank. A fill pass holds lookups off the
-bank for the two cycles after it issues (the data array at S3 and the tag RAM
-at S2), so a pass costs three issue cycles, and in the miss-heavy phase,
-where many writes allocate as well as reads, a burst of requests queues for
-tens of cycles. Where the dr06_small_caps hits wait has not been traced yet.
+cycles in the mixed phase and 97 cycles in the miss-heavy phase, against the
+specification's 40 (57 and 91 on the edge build). The test prints the stages
+of its ten worst hits, and they split by phase:
+
+* In the mixed phase the port, crossbar, issue and pipeline take 8 to 15
+  cycles, as when idle. The rest is queueing on the way back, 8 to 25 cycles
+  in the slice response queue and 13 to 25 on R. Oldest-first service puts
+  every older line ahead of a new hit, including same-ID reads released
+  together when a miss returns (about a third of the R wait) and the miss
+  lines themselves (about a tenth). Each port's return link carries about
+  0.77 beats per cycle.
+* In the miss-heavy phase the worst hits wait 41 to 75 cycles in the port,
+  where the reorder buffer is full and an AR already accepted waits for an
+  entry, or 32 to 63 cycles at issue. Fill passes arrive at 0.13 to 0.15 per
+  cycle and bank, and each one holds lookups off for two more cycles (the tag
+  RAM at S2, the data array at S3), so the busiest bank is nearly saturated.
+
+On copies of the design, not in the product, we measured what would change
+these figures. Starting reorder-buffer entries in the order they became ready
+brought the mixed phase to 46 cycles (42 on the edge build). Holding ARREADY
+low until the reorder buffer has room for every line an accepted AR may need,
+as the plan states, moved the miss-heavy wait in front of the handshake (79
+cycles). Serving hits before MSHR lines, or the return by arrival order, did
+not help. A replay of the measured line-ready times through one
+first-come-first-served server of one beat per cycle gives a worst mixed-phase
+hit of 37 cycles on the busiest port, so the bound is reachable only with
+nearly first-ready service all the way back. These changes alter the plan and
+wait for its review.
+
+``dr06_small_caps`` measures up to 705 cycles, but its traffic is not the paced
+80% load of the bound. Its unpaced narrow and FIXED bursts keep each port's R
+channel about 97% busy, and every beat sent while its worst hits waited
+belonged to an older read.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its
