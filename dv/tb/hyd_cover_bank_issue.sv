@@ -28,10 +28,12 @@ module hyd_cover_bank_issue
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   flush_hold_writes: cover property (hold_writes_i && write_arrives);
   flush_walker_claim: cover property (wbb_walker_first_i && walk_issue_i && fill_valid_i && !fill_issue_i);
+  // verilog_format: on
 endmodule
 
 bind hyd_bank_issue hyd_cover_bank_issue #(

@@ -35,7 +35,7 @@ module hyd_cover_mem
   mem_error_e write_error;
 
   always_comb begin
-    fill_error = NoError;
+    fill_error  = NoError;
     write_error = NoError;
     if (r_take && axi_rsp_i.r.resp == RespSlverr) fill_error = FillSlverr;
     if (r_take && axi_rsp_i.r.resp == RespDecerr) fill_error = FillDecerr;
@@ -43,6 +43,7 @@ module hyd_cover_mem
     if (b_take && axi_rsp_i.b.resp == RespDecerr) write_error = WriteDecerr;
   end
 
+  // verilog_format: off
   covergroup mem_error_cg @(posedge clk_i);
     mem_error_fill: coverpoint fill_error iff (rst_ni) {
       bins slverr = {FillSlverr};
@@ -53,12 +54,14 @@ module hyd_cover_mem
       bins decerr = {WriteDecerr};
     }
   endgroup
+  // verilog_format: on
 
   mem_error_cg mem_error_cov = new();
 
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   tracker_full: cover property (tracker_full_i);
@@ -72,6 +75,7 @@ module hyd_cover_mem
                                       (fill_req_valid_i[0] && wb_valid_i[1]) ||
                                       (fill_req_valid_i[1] && wb_valid_i[0]));
   end
+  // verilog_format: on
 endmodule
 
 bind hyd_mem_port hyd_cover_mem #(

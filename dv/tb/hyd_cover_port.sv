@@ -43,18 +43,21 @@ module hyd_cover_port
 
   assign credit_wait = rd_wait_credit_i ? ReadWait : (wr_wait_credit_i ? WriteWait : NoWait);
 
+  // verilog_format: off
   covergroup credit_cg @(posedge clk_i);
     credits_exhausted: coverpoint credit_wait iff (rst_ni) {
       bins read = {ReadWait};
       bins write = {WriteWait};
     }
   endgroup
+  // verilog_format: on
 
   credit_cg credit_cov = new();
 
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   rob_full: cover property (axi_req_i.ar_valid && !axi_rsp_i.ar_ready && !rob_free_valid_i);
@@ -63,6 +66,7 @@ module hyd_cover_port
                                  (aw_take && axi_req_i.aw.burst == BurstWrap &&
                                   axi_req_i.aw.addr[LineOffsetWidth-1:0] != '0));
   r_interleave: cover property (r_take && r_open_q && axi_rsp_i.r.id != r_id_q);
+  // verilog_format: on
 endmodule
 
 bind hyd_port hyd_cover_port u_cover (

@@ -17,10 +17,12 @@ module hyd_cover_slice
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   high_watermark_clean: cover property (background_issue && (above_high_wm_i != '0) && !clean_at_cap_i);
   cap_clean: cover property (background_issue && clean_at_cap_i);
+  // verilog_format: on
 endmodule
 
 module hyd_cover_wbb (
@@ -31,9 +33,11 @@ module hyd_cover_wbb (
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   writeback_full: cover property (none_available_i);
+  // verilog_format: on
 endmodule
 
 module hyd_cover_part_counters
@@ -47,9 +51,11 @@ module hyd_cover_part_counters
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   zero_share: cover property ((dirty_req_i & zero_share_i) != '0);
+  // verilog_format: on
 endmodule
 
 bind hyd_slice hyd_cover_slice u_cover (

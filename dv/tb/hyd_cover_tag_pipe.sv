@@ -56,6 +56,7 @@ module hyd_cover_tag_pipe
 
   assign write_hit = write && (outcome == Hit);
 
+  // verilog_format: off
   covergroup s1_outcome_cg @(posedge clk_i);
     s1_outcome: coverpoint outcome iff (rst_ni) {
       bins hit = {Hit};
@@ -67,12 +68,14 @@ module hyd_cover_tag_pipe
       bins parity = {Parity};
     }
   endgroup
+  // verilog_format: on
 
   s1_outcome_cg s1_outcome_cov = new();
 
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   // Hits, misses and merges
@@ -98,6 +101,7 @@ module hyd_cover_tag_pipe
   stash_install: cover property (stash_req_i && stash_grant_i);
   stash_over_limit: cover property (stash_req_i && !stash_grant_i);
   no_allowed_way: cover property (fill_pass_i && no_install_i);
+  // verilog_format: on
 endmodule
 
 bind hyd_tag_pipe hyd_cover_tag_pipe u_cover (

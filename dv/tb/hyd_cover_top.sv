@@ -14,10 +14,10 @@ module hyd_cover_top
 );
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
 
-  logic [NumPorts-1:0] ready;
-  logic [NumPorts-1:0] take;
-  logic [NumPorts-1:0] w_open_q;
-  logic [NumPorts-1:0] ready_seen_q;
+  logic [ NumPorts-1:0] ready;
+  logic [ NumPorts-1:0] take;
+  logic [ NumPorts-1:0] w_open_q;
+  logic [ NumPorts-1:0] ready_seen_q;
   logic [NumEvents-1:0] event_any;
   logic [NumEvents-1:0] event_twice;
 
@@ -52,12 +52,14 @@ module hyd_cover_top
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   event_pulse: cover property (event_any != '0);
   event_merged: cover property (event_twice != '0);
   bankmap_mid_burst: cover property (hold_requests_i && (w_open_q != '0));
   first_cycle_access: cover property ((ready & ~ready_seen_q & take) != '0);
+  // verilog_format: on
 endmodule
 
 module hyd_cover_regs
@@ -131,6 +133,7 @@ module hyd_cover_regs
 
   assign reset_entry = rst_q && !rst_ni;
 
+  // verilog_format: off
   covergroup reset_cg @(posedge clk_i);
     reset_state: coverpoint activity_q iff (reset_entry) {
       bins init = {Init};
@@ -141,6 +144,7 @@ module hyd_cover_regs
       bins power_fail = {PowerFail};
     }
   endgroup
+  // verilog_format: on
 
   // Operation and scope of each accepted START. FLUSH_ALL ignores the scope.
   localparam logic [3:0] CleanAll = {MaintClean, ScopeAll};
@@ -156,6 +160,7 @@ module hyd_cover_regs
 
   assign maint_code = {reg_cfg_i.maint.op, reg_cfg_i.maint.scope};
 
+  // verilog_format: off
   covergroup maint_cg @(posedge clk_i);
     maint_op_scope: coverpoint maint_code iff (rst_ni && reg_cfg_i.maint.start) {
       bins clean_all = {CleanAll};
@@ -167,6 +172,7 @@ module hyd_cover_regs
       bins flush_all = {[FlushFirst : FlushLast]};
     }
   endgroup
+  // verilog_format: on
 
   reset_cg reset_cov = new();
   maint_cg maint_cov = new();
@@ -174,6 +180,7 @@ module hyd_cover_regs
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   // Bank map and maintenance commands
@@ -190,6 +197,7 @@ module hyd_cover_regs
 
   // Resets, sampled outside the default disable
   reset_mid_traffic: cover property (disable iff (1'b0) reset_entry && activity_q == Traffic);
+  // verilog_format: on
 endmodule
 
 bind hyd_llc hyd_cover_top #(
