@@ -75,6 +75,7 @@ module hyd_cover_tag_pipe
 
   assign write_hit = write && (outcome == Hit);
 
+  // verilog_format: off
   covergroup s1_outcome_cg @(posedge clk_i);
     s1_outcome: coverpoint outcome iff (rst_ni) {
       bins hit = {Hit};
@@ -86,6 +87,7 @@ module hyd_cover_tag_pipe
       bins parity = {Parity};
     }
   endgroup
+  // verilog_format: on
 
   // Reads entering the wait queue from their entries, and the head leaving it
   typedef enum logic [1:0] {
@@ -134,6 +136,7 @@ module hyd_cover_tag_pipe
   default clocking @(posedge clk_i);
   endclocking
 
+  // verilog_format: off
   default disable iff (!rst_ni);
 
   // Hits, misses and merges
@@ -165,6 +168,7 @@ module hyd_cover_tag_pipe
   stash_install: cover property (stash_req_i && stash_grant_i);
   stash_over_limit: cover property (stash_req_i && !stash_grant_i);
   no_allowed_way: cover property (fill_pass_i && no_install_i);
+  // verilog_format: on
 endmodule
 
 bind hyd_tag_pipe hyd_cover_tag_pipe #(
