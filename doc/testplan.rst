@@ -400,6 +400,22 @@ Feature tests
      - Edge build only. Both slices contend for the shared memory port.
        Reads and whole write bursts alternate, and the ID slice fields
        match.
+   * - ``counter_both_banks``
+     - Both banks of every slice hit one partition every cycle for 1,000
+       cycles, then miss. CNT_READ_HIT and CNT_READ_MISS of every partition
+       equal the reference model's counts exactly.
+   * - ``counter_error_burst``
+     - Injected data errors of one source in consecutive cycles in both
+       banks of a slice. The error counters are exact, and the first error is
+       logged with its kind, slice, set, way and line.
+   * - ``bankmap_during_miss``
+     - Bank-map writes while a read miss, and then a partial write miss, of
+       an empty cache are in flight. The write waits for the drain and is
+       refused while the slice still holds the miss.
+   * - ``miss_behind_partial_wb``
+     - A miss to a line whose partial write-back entry (left by a fill error)
+       waits unsent while the memory's W channel stalls. The fill follows
+       that entry's B, and the read returns the merged bytes.
 
 Targets
 -------
