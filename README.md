@@ -27,7 +27,11 @@ reserved ways and pulse an event output when a completion can be read.
   set bits below 4 KiB and keeps the page color (a bijection, proved by SymbiYosys).
 - Requester ports with INCR, WRAP and FIXED bursts, narrow transfers and strobes, a
   64-entry reorder buffer per port that keeps same-ID order across slices and lets
-  other IDs pass at line boundaries.
+  other IDs pass at line boundaries, and a younger same-ID read of one line parked
+  until the older one's data has arrived.
+- Separate read and write request entries per port in every bank, a read wait queue
+  per bank that takes every read waiting for an MSHR, freed MSHRs reserved for the
+  oldest waiter, and oldest-first service at issue, in the response return and on R.
 - 32 MSHRs per slice with secondary-miss merge, full-line writes allocated without a
   fill, partial writes merged in the MSHR, a 16-entry write-back buffer that misses
   can copy from, and a memory port that holds a fill read behind the B of a write of
@@ -81,70 +85,73 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 ## Measured results
 
 Each figure comes from the make target in the last column (for tests, the test's
-`MEASURE` lines). The test, mutant and synthesis figures were taken on the RTL of
-the commit that added this table, and the coverage figures on the tree that
-added the test plan's cover points.
+`MEASURE` lines), on the RTL of the commit that last changed this table.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
 | first R beat of a read hit on an idle slice, after the AR handshake | 10 cycles | 10 cycles on every port, slice and bank | `idle_hit_latency`, `make test` |
-| worst hit wait under 80% random load, mixed phase | at most 40 cycles | 78 cycles (7,431 hits) | `load_80`, `make test` |
-| worst hit wait under 80% load, miss-heavy phase (150-cycle memory, all MSHRs busy) | at most 40 cycles | 204 cycles | `load_80`, `make test` |
-| busiest bank's issue utilization under 80% load | | 0.46 | `load_80`, `make test` |
+| worst hit wait under 80% random load, mixed phase | at most 40 cycles | 56 cycles array, 57 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, miss-heavy phase (150-cycle memory, all MSHRs busy) | at most 40 cycles | 97 cycles array, 91 edge | `load_80`, `make test` |
+| busiest bank's issue utilization under 80% load, mixed and miss-heavy phase | | 0.46 and 0.61 array, 0.67 and 0.61 edge | `load_80`, `make test` |
 | B of a stash-window write after WLAST, no other traffic | at most 12 cycles | 6 cycles | `window_ack_latency`, `make test` |
 | completion-queue reads that hit, 24 queues of 256 entries, 60% background load | at least 99.5% of 50,000 | 100% of 50,000 | `cq_hit_rate`, `make cq-hit-rate` |
 | FLUSH_ALL to last B, 2,048 dirty lines per slice, 60-cycle memory | at most 4,400 cycles | 4,169 spread over all sets, 4,169 packed into eight colors | `flush_target`, `dr14_flush_packed`, `make test` |
-| power-fail flush under continuing write misses | ends | 4,382 cycles | `sr2_power_fail_under_writes`, `make test` |
-| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | misses by 31 ps, 1,504,994 cells, 314,942 flops | `make synth` |
-| edge build, same | 2.5 ns met | misses by 66 ps, 714,426 cells, 143,298 flops | `make synth` |
-| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 97.7% of line points, 98.1% of branches | `make coverage` |
-| test plan cover points met | every one | 46 of 53, 7 listed below | `make coverage` |
-| mutants killed | every row killed or proved equivalent | 23 killed, 1 proved equivalent, 1 waived, 5 listed below | `make mutants` |
+| power-fail flush under continuing write misses | ends | 4,390 cycles | `sr2_power_fail_under_writes`, `make test` |
+| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | misses by 251 ps, 1,918,702 cells, 383,036 flops | `make synth` |
+| edge build, same | 2.5 ns met | met with 18 ps to spare, 905,213 cells, 182,801 flops | `make synth` |
+| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.1% of 1,575 line points, 98.3% of 2,516 branches | `make coverage` |
+| test plan cover points met | every one | 60 of 61, 1 listed below | `make coverage` |
+| mutants killed | every row killed or proved equivalent | MUT_RESULT | `make mutants` |
 
-Verilator places a line point on each block of procedural code, so the coverage
-figure counts 1,417 blocks and 2,286 branch arms. With the unit testbenches
-added it is 97.7% of lines and 97.9% of branches. `make coverage` took 16
-minutes with `JOBS=2` on a shared 8-core machine, most of it in the two
-testbench builds. The synthesis figures are the tool's
-estimate after buffering. Its timing before any repair, with ideal clocks, shows a
-worst slack of -1.46 ns on the array build.
+With the unit testbenches added, coverage is 98.2% of lines and 98.3% of
+branches. `make coverage` took 19 minutes with `JOBS=3` on a shared 8-core
+machine, most of it in the two testbench builds. The coverage figures were
+taken on the tree before the last merge of formatting changes to the cover
+modules. The synthesis figures are the tool's estimate after buffering.
 
 ## Known issues
 
 A release needs each of these closed.
 
-- Hits wait longer than 40 cycles under 80% load (`load_80`, known in the test list).
-  The response return serves slices and a slice serves its queues by round robin
-  rather than by age, and in the miss-heavy phase a port's four request-buffer
-  entries in a bank can all hold misses that wait for an MSHR, so that port's hits
-  to the bank wait too. Age order in the return path, tried on a copy of an
-  earlier tree, brought the mixed phase to 56 cycles. The miss-heavy case needs a retry protocol
-  between ports and slices, which changes the architecture and needs a design
-  review first.
-- With dirty caps of 0, 1 and 3 under traffic, hits wait up to 154 cycles
-  (`dr06_small_caps`, known in the test list), for the same reasons.
-- Both builds miss 400 MHz by 31 ps (array) and 66 ps (edge) in the synthesis
-  estimate. The latest paths now run from the partition settings and the tag RAM
-  into S2 of the other bank.
-- `make coverage` fails on seven of the test plan's cover points. No test keeps 64
-  writes waiting for B on one memory port (`tracker_full`), holds a partition at
-  its cap above its high watermark with no maintenance running (`cap_clean`), or
-  asserts reset during initialization or on an idle cache (`reset_state`). The
-  four wait-queue points wait for the issue stage's read wait queue.
-- `hr2_mshr_reservation` fails on the edge build under Verilator in `make coverage`:
-  the read behind busy MSHRs returns its first beat 2,913 cycles after AR, against
-  a bound of 2,720.
-- Mutants m06 and m11 survive and need tests: a bank map write while a read miss of
-  an empty cache is in flight, and a miss to a line whose partial write-back entry
-  waits unsent in the slice. The equivalence proofs of m19, m22 and m23 (loop bounds
-  one past the array) did not finish. m18 is waived with its reason in the table.
-- The request buffers (about 10 kbit per bank), the response queues and the MSHRs'
-  byte masks and poison bits are flops, not RAMs behind the wrapper.
-- The read hit and miss counters can lose counts when both banks of a slice report
-  the same partition for four cycles in a row, and a slice can drop an error event
-  while the previous one of the same source still waits.
-- Ordering in the reorder buffer and MSHR and write-back buffer ownership are
-  checked by simulation only, not proved.
+- Hits wait longer than 40 cycles under 80% load (`load_80`, known in the test
+  list), 56 cycles in the mixed phase and 97 in the miss-heavy phase on the array
+  build. In the mixed phase the ten worst hits spend 8 to 25 cycles in the slice
+  response queue and 13 to 25 on R behind older lines, because oldest-first service
+  puts every older line ahead of a new hit, same-ID reads released by a returning
+  miss among them. In the miss-heavy phase they wait 41 to 75 cycles in the port
+  (the reorder buffer is full while an accepted AR waits for entries) or 32 to 63
+  at issue behind fill passes, which hold lookups off for two cycles each. On copies
+  of the design, starting reorder-buffer entries in ready order gave 46 cycles in
+  the mixed phase, and gating ARREADY on reorder-buffer room, as the plan states,
+  gave 79 in the miss-heavy phase. Both change the plan and need its review
+  first; `doc/architecture.rst` (Budgets, Load) gives the details.
+- The port accepts an AR into its two-entry queue while the reorder buffer is full,
+  where the plan says ARREADY falls. The wait then counts against the hit.
+- A freed MSHR is not always reserved for the oldest waiter. A bank holds one
+  reservation at a time and each takes about five cycles, so fills can free MSHRs
+  faster than waiters take them, and younger writes take those MSHRs from the pool
+  (`hr2_mshr_reservation`, 3,418 cycles against its bound of 3,400 on array and
+  2,793 against 2,720 on edge). For the same reason reads queued behind a full MSHR
+  take free MSHRs one per five cycles rather than at once (`hr7_head_rotation`,
+  452 cycles against 450). A queue head that waits for any MSHR issues only with a
+  reserved one, not with an unreserved free MSHR as the specification allows, and
+  no test reaches the cover point `head_takes_unreserved`.
+- With dirty caps of 0, 1 and 3, hits wait up to 705 cycles (`dr06_small_caps`,
+  known in the test list). Its unpaced narrow bursts keep R about 97% busy, beyond
+  the paced 80% load of the bound, so the test does not yet measure the bound at
+  that load.
+- The array build misses 400 MHz by 251 ps in the synthesis estimate (31 ps before
+  the hit path was rebuilt), while the edge build meets it with 18 ps to spare. The
+  latest paths run through a bank's issue choice into S1's MSHR match, from the
+  maintenance state (array) or the crossbar's request register (edge), and the
+  worst path before repair runs from bank 1's issue stage into bank 0's tag RAM,
+  across the bank boundary.
+- The request buffers, the response queues and the MSHRs' byte masks and poison
+  bits are flops, not RAMs behind the wrapper.
+- The reorder buffer and MSHR proofs are bounded (9 and 11 cycles), and the MSHR
+  proof holds the reservation input at zero.
+- The model runs leave parts out (see `model/README.rst`): no run has the wait queue
+  together with maintenance or fill errors.
 - Not run: place and route (`make pnr` does not exist yet), equivalence of a routed
   netlist, and a gate-level test. Top-level tests run under the team's simulator;
   Verilator runs them only in `make coverage`.
