@@ -101,13 +101,12 @@ Each figure comes from the make target in the last column (for tests, the test's
 | edge build, same | 2.5 ns met | met with 18 ps to spare, 905,213 cells, 182,801 flops | `make synth` |
 | RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.1% of 1,575 line points, 98.3% of 2,516 branches | `make coverage` |
 | test plan cover points met | every one | 60 of 61, 1 listed below | `make coverage` |
-| mutants killed | every row killed or proved equivalent | MUT_RESULT | `make mutants` |
+| mutants killed | every row killed or proved equivalent | 24 killed, 4 proved equivalent, 1 waived, 1 listed below | `make mutants` |
 
 With the unit testbenches added, coverage is 98.2% of lines and 98.3% of
-branches. `make coverage` took 19 minutes with `JOBS=3` on a shared 8-core
-machine, most of it in the two testbench builds. The coverage figures were
-taken on the tree before the last merge of formatting changes to the cover
-modules. The synthesis figures are the tool's estimate after buffering.
+branches. `make coverage` took under 10 minutes with `JOBS=8` in a clean clone,
+most of it in the two testbench builds, and `.ci/run` took about 45 minutes in
+all. The synthesis figures are the tool's estimate after buffering.
 
 ## Known issues
 
@@ -150,6 +149,10 @@ A release needs each of these closed.
   bits are flops, not RAMs behind the wrapper.
 - The reorder buffer and MSHR proofs are bounded (9 and 11 cycles), and the MSHR
   proof holds the reservation input at zero.
+- Mutant m10 (the round-robin arbiter falling back to fixed priority) survives and
+  is listed: since the hit path was rebuilt the arbiter serves only the memory port
+  and the MSHR file, and no test checks their grant order. The crossbar has no
+  mutant row, because no draw has picked one of its lines.
 - The model runs leave parts out (see `model/README.rst`): no run has the wait queue
   together with maintenance or fill errors.
 - Not run: place and route (`make pnr` does not exist yet), equivalence of a routed
