@@ -116,6 +116,43 @@ module hyd_rr_arb #(
   else $error("hyd_rr_arb: grant valid mismatch");
   assert property ((grant_o & ~req_i) == '0)
   else $error("hyd_rr_arb: grant without request");
+
+  // Rotation order
+  // Between two rotation grants to one requester, every other requester that
+  // kept its request up was served. An urgent grant moves the rotation start
+  // out of turn, so it restarts the check.
+  logic rotation_grant;
+  logic urgent_grant;
+  logic [N-1:0][N-1:0] passed_q;
+
+  assign rotation_grant = advance_i && grant_valid_o && !(|urgent_req);
+  assign urgent_grant   = advance_i && grant_valid_o && (|urgent_req);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned waiter = 0; waiter < N; waiter++) begin
+        for (int unsigned other = 0; other < N; other++) begin
+          if (!req_i[waiter] || (advance_i && grant[waiter]) || urgent_grant) begin
+            passed_q[waiter][other] <= 1'b0;
+          end else if (rotation_grant && grant[other]) begin
+            passed_q[waiter][other] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar waiter = 0; waiter < N; waiter++) begin : gen_rotation_check
+    for (genvar other = 0; other < N; other++) begin : gen_other
+      if (waiter != other) begin : gen_pair
+        assert property (!(rotation_grant && grant[other] && req_i[waiter] &&
+                           passed_q[waiter][other]))
+        else $error("hyd_rr_arb: requester %0d passed twice while %0d waited", other, waiter);
+      end
+    end
+  end
 `endif
 
 endmodule
