@@ -47,6 +47,7 @@ class hyd_axi_txn;
 
   // Results and timestamps (cycles)
   longint t_queued;
+  longint t_ax_valid = -1;
   longint t_ax = -1;
   longint t_first_w = -1;
   longint t_wlast = -1;

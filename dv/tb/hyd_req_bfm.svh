@@ -47,6 +47,7 @@ class hyd_req_bfm;
   longint miss_count;
   longint hit_wait_sum;
   longint hit_wait_max;
+  longint hit_wait_from_valid_max;
   longint hit_over_limit;
   bit keep_hits;
   hyd_axi_txn hits[$];
@@ -93,6 +94,7 @@ class hyd_req_bfm;
     miss_count = 0;
     hit_wait_sum = 0;
     hit_wait_max = 0;
+    hit_wait_from_valid_max = 0;
     hit_over_limit = 0;
     hits.delete();
   endfunction
@@ -301,6 +303,9 @@ class hyd_req_bfm;
           hit_count++;
           hit_wait_sum += wait_cycles;
           if (wait_cycles > hit_wait_max) hit_wait_max = wait_cycles;
+          if (r_start - t.t_ax_valid > hit_wait_from_valid_max) begin
+            hit_wait_from_valid_max = r_start - t.t_ax_valid;
+          end
           if (wait_cycles > MaxHitWait) hit_over_limit++;
           if (keep_hits) hits.push_back(t);
         end
@@ -349,6 +354,7 @@ class hyd_req_bfm;
     if (!ar_pending) begin
       if (ar_q.size() > 0 && rd_out.size() < max_reads && chance(ax_valid_percent)) begin
         ar_pending = 1;
+        ar_q[0].t_ax_valid = tb_cycle;
         q.ar = ax_of(ar_q[0]);
       end
     end

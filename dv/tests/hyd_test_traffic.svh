@@ -290,9 +290,11 @@ class hyd_test_load_80 extends hyd_test_base;
 
   function void report(string phase);
     longint worst;
+    longint worst_from_valid;
     longint hits;
     longint misses;
     worst  = 0;
+    worst_from_valid = 0;
     hits   = 0;
     misses = 0;
     report_worst_hits(phase);
@@ -300,6 +302,9 @@ class hyd_test_load_80 extends hyd_test_base;
       tb_measure($sformatf("max_hit_wait_80pct_%s_port%0d", phase, p),
                  real'(env.req[p].hit_wait_max), "cycles");
       if (env.req[p].hit_wait_max > worst) worst = env.req[p].hit_wait_max;
+      if (env.req[p].hit_wait_from_valid_max > worst_from_valid) begin
+        worst_from_valid = env.req[p].hit_wait_from_valid_max;
+      end
       hits += env.req[p].hit_count;
       misses += env.req[p].miss_count;
       if (env.req[p].hit_over_limit > 0) begin
@@ -315,6 +320,9 @@ class hyd_test_load_80 extends hyd_test_base;
       env.req[p].clear_figures();
     end
     tb_measure($sformatf("max_hit_wait_80pct_%s", phase), real'(worst), "cycles");
+    // The same hits counted from ARVALID, so a wait in front of the handshake shows too
+    tb_measure($sformatf("max_hit_wait_from_arvalid_80pct_%s", phase), real'(worst_from_valid),
+               "cycles");
     tb_measure($sformatf("hit_reads_80pct_%s", phase), real'(hits), "reads");
     tb_measure($sformatf("miss_reads_80pct_%s", phase), real'(misses), "reads");
     if (hits == 0) tb_error($sformatf("load %s: no read counted as a hit", phase));
