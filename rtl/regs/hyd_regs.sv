@@ -208,7 +208,7 @@ module hyd_regs #(
   assign rule_err = ports_err || maint_err || inject_err || window_err;
 
   // Transfer sequence
-  logic setup;
+  logic start;
   logic check_err;
   logic commit;
   logic cap_apply;
@@ -217,7 +217,11 @@ module hyd_regs #(
   logic drain_start;
   logic level_read;
 
-  assign setup = apb_req_i.psel && !apb_req_i.penable;
+  // A transfer starts on PSEL, with or without PENABLE. The setup phase of an
+  // access that began while the reset synchronizer still held this block falls
+  // in reset, and waiting for a setup phase would then leave it unanswered.
+  // PENABLE is never high in the idle cycle after a response.
+  assign start = apb_req_i.psel;
   assign check_err = (sel_q == SelNone) || (write_q && (!writable || rule_err));
   assign commit = (state_q == StRespond) && write_q && !err_q;
   assign cap_apply = (state_q == StCheck) && write_q && !check_err && (sel_q == SelPartDirtyCap);
@@ -242,7 +246,7 @@ module hyd_regs #(
     end else begin
       unique case (state_q)
         StIdle: begin
-          if (setup) begin
+          if (start) begin
             addr_q  <= apb_req_i.paddr;
             write_q <= apb_req_i.pwrite;
             wdata_q <= apb_req_i.pwdata;
