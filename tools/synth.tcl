@@ -1,5 +1,10 @@
 # Synthesis at the slow corner (RVT, SS) with the fakeram macros as black boxes
-lassign $argv top source_list sdc out platform threads macros
+#
+# The hierarchy argument is flat for the netlist and its figures, or kept for a
+# second build that keeps every module apart. Only the kept build names the cells
+# of each unit, and it is used for the cell counts of units.tsv alone.
+lassign $argv top source_list sdc out platform threads macros hierarchy
+source [file join [file dirname [info script]] synth_units.tcl]
 
 set lib_dir $platform/lib/NLDM
 foreach name {
@@ -37,11 +42,17 @@ close $channel
 set_thread_count $threads
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
+if {$hierarchy eq "kept"} {
+  set_keep_hierarchy -all -across
+}
 read_rtl -top $top {*}$sources
 read_sdc $sdc
 synthesize
 
 report_results > $out/results.txt
-report_checks -path_count 20 > $out/worst_paths.txt
-report_cell_usage > $out/cells.txt
-write_netlist $out/$top.v
+report_units $out/units.tsv
+if {$hierarchy eq "flat"} {
+  report_checks -path_count 20 > $out/worst_paths.txt
+  report_cell_usage > $out/cells.txt
+  write_netlist $out/$top.v
+}
