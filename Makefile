@@ -265,7 +265,8 @@ model:
 	else echo "model: neither model/Makefile nor model/run.sh exists"; exit 1; fi
 
 # Full-size synthesis of both builds at the slow corner, macros as black boxes.
-# Worst paths, cell counts and the netlist go to $(OUT)/synth/BUILD.
+# Worst paths, cell counts, the netlist and the table of cells, flops and slack
+# per unit (units.txt) go to $(OUT)/synth/BUILD.
 synth-%:
 	@( $(call flist,$*) )
 	$(SYNTH) $(TOP_$*) $(OUT)/flist/$*.f syn/hyd.sdc $(OUT)/synth/$*
