@@ -964,6 +964,10 @@ fakeregfile macros take a bit mask. Smaller arrays become flops inside the
 wrapper. The simulation models of the macros are the project's own, and
 ``HYD_BEHAVIORAL_RAM`` replaces every macro with a plain array.
 
+Every array in the table below is over the limit and is read one entry at a
+time by address, in a pipeline stage that has room for the read cycle of a
+RAM.
+
 .. list-table::
    :header-rows: 1
 
@@ -1018,40 +1022,203 @@ In the reduced build the data array takes 16 fakeram7_128x64 per bank and the
 reorder buffer 6 fakeregfile_32x46. Its tag, state, MSHR and write-back arrays
 fall below 4,096 bits and become flops.
 
-Some storage stays in flops on purpose, because it is read in a way that a
-RAM with one read port and a cycle of latency can't serve.
+The limit of 4,096 bits applies to each array on its own. The read queue of
+one port and bank (4 x 536 bits, 2,144 bits) stays in flops, although the
+eight such queues of an array-build slice hold 17,152 bits together. Every
+flop array above 1,000 bits is listed below with its size in the array and
+edge builds. Pipeline registers, which hold one operation per stage, are not
+arrays and are left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 22 40
+
+   * - Array (module)
+     - Per
+     - Bits, array / edge
+     - Why flops
+   * - read response queue (``hyd_slice_rsp``)
+     - port and bank
+     - 4 x 536 = 2,144 / same
+     - Under the limit. The head is read in the cycle after the push, which
+       the idle hit needs for its 10 cycles.
+   * - MSHR response queue (``hyd_slice_rsp``)
+     - port
+     - 2 x 536 = 1,072 / same
+     - Under the limit.
+   * - request buffer write data and mask (``hyd_req_buf``)
+     - port and bank
+     - 4 x 576 = 2,304 / same
+     - Under the limit per port. See the exception below.
+   * - request buffer entry fields (``hyd_req_buf``)
+     - bank
+     - 32 x 70 = 2,240 / 24 x 70 = 1,680
+     - Under the limit. Issue reads every entry in every cycle.
+   * - issue age matrix (``hyd_bank_issue``)
+     - bank
+     - 33 x 32 = 1,056 / 25 x 24 = 600
+     - Every pair of slots is compared in every cycle.
+   * - MSHR read slots (``hyd_mshr_file``)
+     - slice
+     - 32 x 5 x 25 = 4,000 / same
+     - Under the limit, even with the port, tag, age and beat fields taken
+       together. Both banks can merge a read in the same cycle.
+   * - MSHR written-byte masks (``hyd_mshr_file``)
+     - slice
+     - 32 x 64 = 2,048 / same
+     - Under the limit. Merges from both banks and fill beats update them,
+       and the S1 view and the line read need them in the same cycle.
+   * - MSHR line addresses (``hyd_mshr_file``) and their copy in
+       ``hyd_flush_marks``
+     - slice
+     - 32 x 34 = 1,088 / same, each
+     - CAM, compared in every cycle.
+   * - write-back send queue (``hyd_wbb``)
+     - slice
+     - 2 x 584 = 1,168 / same
+     - Under the limit.
+   * - reorder buffer age matrix (``hyd_port_rob``)
+     - port
+     - 64 x 63 = 4,032 / same
+     - Under the limit. Every entry is compared in every cycle.
+   * - same-ID tails (``hyd_port_park``)
+     - port
+     - 64 x 34 = 2,176 and 64 x 28 = 1,792 / same
+     - CAM on the line, and the parked fields beside it.
+   * - write request queue (``hyd_port_wr``)
+     - port
+     - 2 x 643 = 1,286 / same
+     - Under the limit.
+   * - R queue (``hyd_port_rob``)
+     - port
+     - 4 x 266 = 1,064 / same
+     - Under the limit.
+   * - write tracker lines (``hyd_mem_port``)
+     - memory port
+     - 64 x 34 = 2,176 / same
+     - CAM, compared with every fill.
+   * - outstanding read lines (``hyd_mem_port``)
+     - memory port
+     - 32 x 34 = 1,088 / 64 x 34 = 2,176
+     - Under the limit. Read only on an R error.
+   * - memory W queue (``hyd_mem_port``)
+     - memory port
+     - 2 x 584 = 1,168 / same
+     - Under the limit.
+   * - window and partition registers (``hyd_regs_windows``,
+       ``hyd_regs_parts``)
+     - block
+     - 32 x 49 = 1,568 and 16 x 92 = 1,472 / same
+     - Configuration that every port and slice reads at once.
+
+The request buffer of a bank is the one listed exception. Its write data and
+masks are declared as one array of the write entries of all ports, 16 x 576 =
+9,216 bits in the array build (6,912 in the edge build). We count it per port,
+at 2,304 bits, and keep it in flops. Every port can write one entry of the bank
+in the same cycle, so one shared RAM would need a write port per requester
+port, and a RAM per port would be under the limit. Issue also moves the chosen
+entry, or a request arriving in that cycle, into S0 without a read cycle.
+
+Flops and cells per unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table sums the cells and flops of each kind of unit over its instances,
+as ``make synth`` measured them (``units.txt`` in the synthesis folder of each
+build). Flops come from the flat netlist behind the timing figures. The flat
+netlist does not name its logic cells by unit, so the cells come from a second
+synthesis of the same RTL that keeps every module apart. That build has 2.1%
+fewer cells than the flat one in the array build (1,878,378 against 1,918,702)
+and 0.1% more in the edge build (905,824 against 905,213). A bank counts its
+issue stage, request buffers, wait queue and the tag and data pipelines with
+their RAMs. The top level holds the reset synchronizers and the logic that
+the kept build leaves between the units.
 
 .. list-table::
    :header-rows: 1
 
-   * - Storage
-     - Size
-     - Why flops
-   * - request buffers
-     - four read and four write entries per port and bank, the write entries
-       with 512 data bits and a 64-bit mask
-     - Issue looks at every entry each cycle and moves the chosen one, or a
-       request arriving in that cycle, into S0, and every port can write
-       one entry of a bank in the same cycle.
-   * - MSHR written-byte masks and poison bits
-     - 32 x 64 and 32 x 8 bits per slice
-     - Every fill beat, line read and S1 view needs them in the same cycle.
-   * - MSHR, write-back and tracker line addresses
-     - 32, 16 and 64 entries
-     - CAMs, compared every cycle.
-   * - response queues
-     - 4 x 520 bits per port and bank, 2 x 520 bits per port for MSHR
-       answers
-     - Under 4,096 bits each.
-   * - memory port W queue
-     - 2 x 584 bits
-     - Under 4,096 bits.
-   * - dirty vectors
-     - 512 bits per bank
-     - The find-next search reads all of them.
-   * - port slots and queues
-     - AR slots, one write request, a four-beat R queue
-     - Read requests carry no data, and the rest is small.
+   * - Unit
+     - Instances
+     - Cells, array
+     - Flops, array
+     - Cells, edge
+     - Flops, edge
+   * - requester port
+     - 4 / 3
+     - 303,216
+     - 67,084
+     - 222,997
+     - 49,271
+   * - request crossbar
+     - 1 / 1
+     - 6,924
+     - 2,664
+     - 5,114
+     - 1,968
+   * - response return
+     - 1 / 1
+     - 5,072
+     - 1,320
+     - 1,997
+     - 894
+   * - slice: bank
+     - 8 / 4
+     - 628,681
+     - 129,590
+     - 238,676
+     - 51,541
+   * - slice: MSHR file
+     - 4 / 2
+     - 226,836
+     - 39,020
+     - 114,552
+     - 19,507
+   * - slice: write-back buffer
+     - 4 / 2
+     - 31,684
+     - 8,212
+     - 16,610
+     - 4,106
+   * - slice: response queues
+     - 4 / 2
+     - 292,456
+     - 87,120
+     - 118,758
+     - 32,670
+   * - slice: other units (walkers, maintenance, counters, events)
+     - 4 / 2
+     - 229,784
+     - 17,647
+     - 115,992
+     - 9,615
+   * - memory port
+     - 4 / 1
+     - 100,615
+     - 25,075
+     - 34,992
+     - 8,312
+   * - registers
+     - 1 / 1
+     - 22,976
+     - 5,299
+     - 20,179
+     - 4,912
+   * - top level
+     - 1 / 1
+     - 30,134
+     - 5
+     - 15,957
+     - 5
+   * - all
+     -
+     - 1,878,378
+     - 383,036
+     - 905,824
+     - 182,801
+
+The response queues hold 23% of the flops of the array build, which is 87,120
+flops in 80 queues of at most 2,144 bits each. ``units.txt`` also lists each
+instance and its worst setup slack, by ideal clocks before repair, counted in
+the unit where the path ends.
 
 Budgets
 -------
