@@ -1,5 +1,7 @@
 // Test names as given by +TEST=
 
+`include "hyd_test_release.svh"
+
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
   hyd_test_idle_hit_latency idle_hit;
@@ -72,6 +74,6 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
       dr09 = new(env);
       return dr09;
     end
-    default: return create_part_test(name, env);
+    default: return create_release_test(name, env);
   endcase
 endfunction

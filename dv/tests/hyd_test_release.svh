@@ -1,0 +1,615 @@
+// Release audit tests: rules of the specification that no earlier test checked at the top
+
+// The driver's calls in order: bank map, partition, window, CLEAN_INV by partition, FLUSH_ALL
+class hyd_test_rel_driver_calls extends hyd_test_regs_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    addr_t lines[$];
+    addr_t extra[$];
+    hyd_axi_txn list[$];
+    longint access_cycle;
+    longint done_cycle;
+    int unsigned sets;
+    int unsigned in_memory;
+    bit [31:0] value;
+    wait_ready();
+    start_monitors();
+    start_ready_watch();
+    wr(OffIrqEnable, 32'h1e03);
+
+    // hyd_bankmap(bits = {13, 14, 16, 17}) on the empty cache
+    bankmap_write(32'h9190_8e8d, 0, access_cycle, done_cycle);
+    expect_reg(OffBankmap, 32'h9190_8e8d, '1, "BANKMAP after hyd_bankmap:");
+    tb_bankmap = map_of(32'h9190_8e8d);
+
+    // hyd_part(3, ...) and hyd_cqwin(5, ...)
+    set_part(3, 16'h00f0, 16'h0030, 512);
+    set_window(5, CqBase, 12, 3, 5);
+
+    // Queue zeroed, then completions polled after their pulses
+    for (int i = 0; i < 64; i++) list.push_back(wr_line(i % NumReq, CqBase + 64 * i, 0, 1));
+    wait_all(list);
+    quiesce();
+    list.delete();
+    for (int i = 0; i < 8; i++) begin
+      hyd_axi_txn w;
+      hyd_axi_txn r;
+      int unsigned seen;
+      longint start;
+      seen  = event_cycles[5].size();
+      w     = wr_bytes(0, CqBase + 64 * (3 * i) + 16 * (i % 4), 16);
+      start = tb_cycle;
+      while (event_cycles[5].size() == seen && tb_cycle - start < 2000) env.wait_cycles(1);
+      if (event_cycles[5].size() == seen) begin
+        tb_error($sformatf("completion %0d gave no pulse of event 5", i));
+        continue;
+      end
+      r = rd_line(1 % NumReq, CqBase + 64 * (3 * i));
+      env.wait_txn(r);
+      env.wait_txn(w);
+      if (!was_hit(r)) tb_error($sformatf("poll of completion %0d missed", i));
+    end
+    expect_counts("after the queue was zeroed", 3, 64, 64, 64);
+
+    // Ordinary lines of partition 3 (ways 6 and 7) well past its cap share
+    sets = pm.share(512) / 2 + 16;
+    for (int unsigned set = 0; set < sets; set++)
+      for (int s = 0; s < NumSlices; s++)
+        for (int tag = 1; tag <= 2; tag++) lines.push_back(addr_of(s, 64 + set, tag));
+    write_lines(lines, part_user(3));
+    quiesce();
+    expect_reg(OffCntDirty + CntStride * 3, 512, '1, "CNT_DIRTY 3 at its cap:");
+    check_caps("partition 3 at its cap", 1, 4);
+
+    // Lines beyond the share were written through
+    in_memory = 0;
+    foreach (lines[i]) if (memory_matches(line_of(lines[i]))) in_memory++;
+    if (in_memory != lines.size() - (512 - 64))
+      tb_error($sformatf(
+               "%0d of %0d lines of partition 3 are in memory, %0d written through expected",
+               in_memory,
+               lines.size(),
+               lines.size() - (512 - 64)
+               ));
+
+    // hyd_maint(CLEAN_INV, part = 3)
+    wr(OffIrqStatus, 32'h7);
+    maint(OpCleanInv, ScopePartition, 3);
+    quiesce();
+    expect_counts("after CLEAN_INV of partition 3", 3, 0, 0, 0);
+    foreach (lines[i])
+      if (!memory_matches(line_of(lines[i])))
+        tb_error($sformatf("line %010h of partition 3 not in memory after CLEAN_INV", lines[i]));
+    for (int i = 0; i < 64; i++)
+      if (!memory_matches(line_of(CqBase + 64 * i)))
+        tb_error($sformatf("queue line %010h not in memory after CLEAN_INV", CqBase + 64 * i));
+    expect_reg(OffIrqStatus, 32'h1, 32'h7, "IRQ_STATUS after CLEAN_INV:");
+    env.wait_cycles(3);
+    if (env.ctrl.irq !== 1'b1) tb_error("irq_o low with MAINT_DONE set and enabled");
+    wr(OffIrqStatus, 32'h1);
+    env.wait_cycles(3);
+    if (env.ctrl.irq !== 1'b0) tb_error("irq_o high after MAINT_DONE was cleared");
+
+    // hyd_maint(FLUSH_ALL), then wait for flush_done
+    dirty_lines(32, 0, 40, extra);
+    write_lines(extra);
+    quiesce();
+    maint(OpFlushAll);
+    quiesce();
+    expect_reg(OffMaintStatus, 32'h6, 32'hf, "MAINT_STATUS after FLUSH_ALL:");
+    expect_reg(OffIrqStatus, 32'h3, 32'h7, "IRQ_STATUS after FLUSH_ALL:");
+    expect_reg(OffCntDirty, 0, '1, "CNT_DIRTY 0 after FLUSH_ALL:");
+    if (env.ctrl.flush_done !== 1'b1) tb_error("flush_done_o low after FLUSH_ALL");
+    if (env.ctrl.irq !== 1'b1) tb_error("irq_o low with FLUSH_DONE set and enabled");
+    wr(OffIrqStatus, 32'h3);
+    env.wait_cycles(3);
+    if (env.ctrl.irq !== 1'b0) tb_error("irq_o high after IRQ_STATUS was cleared");
+
+    // hyd_bankmap again on the full cache: refused, the old hash stays
+    bankmap_write(32'h0, 1, access_cycle, done_cycle);
+    rd(OffBankmap, value);
+    if (value != 32'h9190_8e8d) tb_error($sformatf("BANKMAP %08h after a refused write", value));
+    random_traffic(1000, 25);
+    finish_checks();
+  endtask
+endclass
+
+// A write-through miss is installed only in a clean or invalid allowed way
+class hyd_test_rel_cap_allowed_ways extends hyd_test_ext;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    hyd_axi_txn list[$];
+    hyd_axi_txn reads[$];
+    addr_t through[$];
+    addr_t installed[$];
+    addr_t kept[$];
+    env.set_latency(40);
+    wait_ready();
+    start_monitors();
+
+    // Partition 5 fills ways 0 and 1, partition 4 shares them with a cap of zero
+    set_part(5, 16'h0003);
+    set_part(4, 16'h0003, 0, 0);
+    for (int s = 0; s < NumSlices; s++) begin
+      list.push_back(wr_line(s % NumReq, addr_of(s, 300 + s, 1), part_user(5), 0, 0));
+      list.push_back(wr_line((s + 1) % NumReq, addr_of(s, 300 + s, 2), part_user(5), 0, 0));
+      list.push_back(wr_line(s % NumReq, addr_of(s, 340 + s, 1), part_user(5), 0, 0));
+      list.push_back(rd_line((s + 1) % NumReq, addr_of(s, 340 + s, 2), part_user(5), 1, 0));
+      list.push_back(wr_line(s % NumReq, addr_of(s, 380 + s, 1), part_user(5), 0, 0));
+      list.push_back(wr_line((s + 1) % NumReq, addr_of(s, 380 + s, 2), part_user(5), 0, 0));
+      kept.push_back(addr_of(s, 300 + s, 1));
+      kept.push_back(addr_of(s, 340 + s, 1));
+    end
+    wait_all(list);
+    quiesce();
+    expect_counts("partition 5 set up", 5, 6 * NumSlices, 5 * NumSlices);
+    list.delete();
+
+    // Full-line and partial misses into two dirty ways, and a full-line miss with one clean way
+    for (int s = 0; s < NumSlices; s++) begin
+      list.push_back(wr_line((s + 2) % NumReq, addr_of(s, 300 + s, 3), part_user(4), 0, 0));
+      list.push_back(wr_line((s + 2) % NumReq, addr_of(s, 340 + s, 3), part_user(4), 0, 0));
+      list.push_back(wr_bytes((s + 3) % NumReq, addr_of(s, 380 + s, 3) + 40, 16, part_user(4), 0));
+      through.push_back(addr_of(s, 300 + s, 3));
+      through.push_back(addr_of(s, 380 + s, 3));
+      installed.push_back(addr_of(s, 340 + s, 3));
+    end
+    wait_all(list);
+    quiesce();
+    expect_counts("after the write-through misses", 4, NumSlices, 0);
+    expect_counts("after the write-through misses", 5, 5 * NumSlices, 5 * NumSlices);
+    foreach (through[i])
+      if (!memory_matches(line_of(through[i])))
+        tb_error($sformatf("write-through line %010h not in memory", through[i]));
+    foreach (installed[i])
+      if (!memory_matches(line_of(installed[i])))
+        tb_error($sformatf("write-through line %010h not in memory", installed[i]));
+
+    // Uncached reads hit only lines that are installed
+    foreach (through[i]) reads.push_back(rd_line(i % NumReq, through[i], part_user(6), 1, 0));
+    wait_all(reads);
+    foreach (reads[i])
+      if (was_hit(reads[i]))
+        tb_error($sformatf(
+                 "line %010h hit although every allowed way held a dirty line", through[i]));
+    reads.delete();
+    foreach (installed[i]) reads.push_back(rd_line(i % NumReq, installed[i], part_user(6), 1, 0));
+    foreach (kept[i]) reads.push_back(rd_line(i % NumReq, kept[i], part_user(6), 1, 0));
+    wait_all(reads);
+    foreach (reads[i])
+      if (!was_hit(reads[i]))
+        tb_error($sformatf("line %010h missed", reads[i].addr));
+    quiesce();
+    expect_counts("after the reads", 4, NumSlices, 0);
+    expect_counts("after the reads", 5, 5 * NumSlices, 5 * NumSlices);
+    finish_checks();
+  endtask
+endclass
+
+// A disabled or moved window leaves its lines' owner and stash flag; counters follow the request
+class hyd_test_rel_window_change extends hyd_test_stash_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    addr_t lines[$];
+    hyd_axi_txn list[$];
+    int unsigned n;
+    int unsigned pulses;
+    longint pulse;
+    wait_ready();
+    start_monitors();
+    set_part(3, 16'h00f0, 16'h0030);
+    set_window(5, CqBase, 12, 3, 5);
+    for (int s = 0; s < NumSlices; s++)
+      for (int k = 0; k < 4; k++) lines.push_back(window_line(CqBase, s, k));
+    n = lines.size();
+    foreach (lines[i]) list.push_back(wr_line(i % NumReq, lines[i], 0, 1));
+    wait_all(list);
+    quiesce();
+    maint(OpClean);
+    quiesce();
+    expect_counts("queue lines installed and cleaned", 3, n, 0, n);
+
+    // Window disabled
+    set_window(5, CqBase, 12, 3, 5, 0);
+    expect_counts("after the window was disabled", 3, n, 0, n);
+    for (int p = 0; p < 4; p++) begin
+      wr(OffCntReadHit + CntStride * p, 0);
+      wr(OffCntReadMiss + CntStride * p, 0);
+    end
+    list.delete();
+    foreach (lines[i]) list.push_back(rd_line(0, lines[i]));
+    wait_all(list);
+    foreach (list[i])
+      if (!was_hit(list[i])) tb_error($sformatf("line %010h missed", lines[i]));
+    expect_reg(OffCntReadHit, n, '1, "CNT_READ_HIT 0 after untagged reads of partition 3 lines:");
+    expect_reg(OffCntReadHit + CntStride * 3, 0, '1, "CNT_READ_HIT 3:");
+    expect_reg(OffCntReadMiss, 0, '1, "CNT_READ_MISS 0:");
+
+    // Writes to the old lines dirty them for their owner and pulse nothing
+    pulses = event_cycles[5].size();
+    list.delete();
+    foreach (lines[i]) list.push_back(wr_bytes((i + 1) % NumReq, lines[i] + 16, 16));
+    wait_all(list);
+    quiesce();
+    env.wait_cycles(100);
+    if (event_cycles[5].size() != pulses)
+      tb_error($sformatf(
+               "%0d pulses of event 5 from writes after the window was disabled",
+               event_cycles[5].size() - pulses
+               ));
+    expect_counts("after writes to the old lines", 3, n, n, n);
+    expect_counts("after writes to the old lines", 0, 0, 0, 0);
+    check_caps("window disabled", 1, 4);
+
+    // Window enabled again one page up
+    set_window(5, CqBase + 40'h1000, 12, 3, 5);
+    expect_counts("after the window moved", 3, n, n, n);
+    list.delete();
+    foreach (lines[i]) list.push_back(wr_bytes(i % NumReq, lines[i] + 32, 8));
+    wait_all(list);
+    quiesce();
+    env.wait_cycles(100);
+    if (event_cycles[5].size() != pulses)
+      tb_error("a write outside the moved window pulsed its event");
+    list.delete();
+    list.push_back(wr_line(0, CqBase + 40'h1040));
+    wait_pulse(5, pulses, 2000, pulse);
+    if (pulse < 0) tb_error("no pulse from a write into the moved window");
+    wait_all(list);
+    quiesce();
+    expect_counts("after a write into the moved window", 3, n + 1, n + 1, n + 1);
+    check_caps("window moved", 1, 4);
+    finish_checks();
+  endtask
+endclass
+
+// ERR_COUNT 0 counts a dirty eviction and a clean of a corrected line, and memory gets good data
+class hyd_test_rel_err_count_evict extends hyd_test_err_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    int unsigned slices[$];
+    wait_ready();
+    start_monitors();
+    slices.push_back(0);
+    if (NumSlices > 1) slices.push_back(NumSlices - 1);
+    foreach (slices[i]) begin
+      int unsigned s;
+      addr_t x;
+      addr_t y;
+      hyd_axi_txn t;
+      s = slices[i];
+      x = addr_of(s, 420 + s, 3);
+      y = addr_of(s, 460 + s, 3);
+
+      // Read three times, then evicted dirty: four
+      clear_errors();
+      wr(OffErrInject, s);
+      t = wr_line(0, x);
+      env.wait_txn(t);
+      quiesce();
+      for (int k = 0; k < 3; k++) begin
+        t = rd_line(k % NumReq, x);
+        env.wait_txn(t);
+      end
+      expect_reg(OffErrCount, 3, '1, "ERR_COUNT 0 after three reads:");
+      evict_set_lines(s, set_of(x), 100);
+      quiesce();
+      expect_reg(OffErrCount, 4, '1, "ERR_COUNT 0 after the dirty eviction:");
+      expect_reg(OffErrCount + 4, 0, '1, "ERR_COUNT 1:");
+      if (!memory_matches(line_of(x)))
+        tb_error($sformatf("memory holds %010h with its flipped bit after the eviction", x));
+      t = rd_line(1 % NumReq, x);
+      env.wait_txn(t);
+      if (was_hit(t)) tb_error($sformatf("line %010h was not evicted", x));
+      quiesce();
+      expect_reg(OffErrCount, 4, '1, "ERR_COUNT 0 after the refetch:");
+
+      // A clean of the line reads it once
+      clear_errors();
+      wr(OffErrInject, s);
+      t = wr_line(0, y);
+      env.wait_txn(t);
+      quiesce();
+      maint(OpClean, ScopeAddrRange, 0, y, y);
+      quiesce();
+      expect_reg(OffErrCount, 1, '1, "ERR_COUNT 0 after CLEAN:");
+      if (!memory_matches(line_of(y)))
+        tb_error($sformatf("memory holds %010h with its flipped bit after CLEAN", y));
+      t = rd_line(2 % NumReq, y);
+      env.wait_txn(t);
+      expect_reg(OffErrCount, 2, '1, "ERR_COUNT 0 after a read of the cleaned line:");
+    end
+    clear_errors();
+    finish_checks();
+  endtask
+endclass
+
+// Reset during a power-fail flush under traffic, with an access in the first cycle after it
+class hyd_test_rel_power_fail_reset extends hyd_test_flush_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  function longint memory_writes();
+    longint n;
+    n = 0;
+    foreach (env.mem[m]) n += env.mem[m].aw_count;
+    return n;
+  endfunction
+
+  task body();
+    addr_t lines[$];
+    hyd_axi_txn first_rd[NumReq];
+    hyd_axi_txn first_wr[NumReq];
+    hyd_axi_txn list[$];
+    longint writes_before;
+    longint start;
+    longint took;
+    env.set_latency(60);
+    wait_ready();
+    start_monitors();
+    dirty_lines(256, 0, 1, lines);
+    write_lines(lines);
+    quiesce();
+
+    // Power fails under traffic and reset comes before the flush ends
+    start_stream(0, 20, 4);
+    env.wait_cycles(200);
+    @(negedge env.ctrl.clk_i);
+    #(0.3);
+    env.ctrl.power_fail = 1'b1;
+    env.wait_cycles($urandom_range(400, 60));
+    if (env.ctrl.flush_done === 1'b1) tb_info("the power-fail flush ended before the reset");
+    stream_on = 0;
+    env.wait_cycles(2);
+    tb_info($sformatf("reset with %0d transfers open", env.open_count()));
+    fork
+      env.reset(10);
+    join_none
+    env.wait_cycles(2);
+    env.ctrl.power_fail = 1'b0;
+    pm.reset();
+    for (int p = 0; p < NumReq; p++) begin
+      first_rd[p] = new();
+      first_rd[p].make_line(0, lines[p]);
+      env.req[p].push_front(first_rd[p]);
+      first_wr[p] = new();
+      first_wr[p].make_line(1, addr_of(p % NumSlices, 900 + p, 60));
+      env.req[p].push_front(first_wr[p]);
+      pm.access(p, first_rd[p].addr, 0, 0);
+      pm.access(p, first_wr[p].addr, 0, 1);
+    end
+    while (env.ctrl.rst_n !== 1'b1) env.wait_cycles(1);
+    writes_before = memory_writes();
+    for (int p = 0; p < NumReq; p++) begin
+      env.wait_txn(first_rd[p]);
+      env.wait_txn(first_wr[p]);
+      if (first_rd[p].t_ax != env.req[p].first_accept || first_wr[p].t_ax != env.req[p].first_accept)
+        tb_error($sformatf(
+                 "port %0d: first read in cycle %0d, first write in %0d, port accepted from %0d",
+                 p,
+                 first_rd[p].t_ax,
+                 first_wr[p].t_ax,
+                 env.req[p].first_accept
+                 ));
+      if (!env.dram.line_was_fetched(first_rd[p].first_line(), first_rd[p].t_ax))
+        tb_error($sformatf("port %0d: the first read after reset did not miss", p));
+    end
+    quiesce();
+    env.wait_cycles(200);
+
+    // Nothing of the discarded lines is written back, and the power failure is forgotten
+    if (memory_writes() != writes_before)
+      tb_error($sformatf(
+               "%0d memory writes after reset with only write misses since",
+               memory_writes() - writes_before
+               ));
+    if (env.ctrl.flush_done !== 1'b0) tb_error("flush_done_o high after reset");
+    expect_reg(OffMaintStatus, 0, '1, "MAINT_STATUS after reset:");
+    expect_reg(OffIrqStatus, 0, '1, "IRQ_STATUS after reset:");
+    check_caps("writes after reset", 1, 1);
+
+    // Software operations work again, and lines turn dirty after the flush
+    flush_and_wait(start, took, 20000);
+    wait_maint_done();
+    pm.maint_done(OpFlushAll, 0, 0, 0, 0);
+    expect_reg(OffMaintStatus, 32'h6, 32'hf, "MAINT_STATUS after FLUSH_ALL:");
+    for (int k = 0; k < 2 * NumReq; k++)
+      list.push_back(wr_line(k % NumReq, addr_of(k % NumSlices, 950 + k, 61)));
+    wait_all(list);
+    quiesce();
+    check_caps("writes after FLUSH_ALL", 1, 1);
+    random_traffic(800, 30);
+    finish_checks();
+  endtask
+endclass
+
+// Register access timing, a bank map refused without a drain, and maintenance registers
+// while an operation runs
+class hyd_test_rel_apb_rules extends hyd_test_regs_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task timed(bit write, bit [11:0] addr, bit [31:0] wdata, bit expect_err, string what,
+             output bit [31:0] rdata, input int unsigned limit = 200000);
+    bit err;
+    longint access_cycle;
+    longint done_cycle;
+    apb_access(write, addr, wdata, rdata, err, access_cycle, done_cycle, 4'hf, limit);
+    if (done_cycle < 0) return;
+    if (err !== expect_err)
+      tb_error($sformatf("%s: PSLVERR %0d, expected %0d", what, err, expect_err));
+    if (done_cycle - access_cycle != 2)
+      tb_error($sformatf(
+               "%s: PREADY in cycle %0d of the access phase, the third expected",
+               what,
+               done_cycle - access_cycle + 1
+               ));
+  endtask
+
+  task body();
+    addr_t lines[$];
+    longint access_cycle;
+    longint done_cycle;
+    longint start;
+    longint took;
+    bit [31:0] data;
+    bit [31:0] status;
+
+    // During initialization
+    env.wait_cycles(10);
+    timed(0, OffId, 0, 0, "ID read during initialization", data);
+    if (data != 32'h4859_444c) tb_error($sformatf("ID reads %08h during initialization", data));
+    timed(1, OffPartWays + PartStride * 2, 32'h00f0, 0, "PART_WAYS write during initialization",
+          data);
+    pm.ways[2] = 16'h00f0;
+    if (env.req[0].first_accept >= 0) tb_info("initialization ended before the first accesses");
+    wait_ready();
+    start_monitors();
+    start_ready_watch();
+
+    // Ordinary accesses, including refused ones
+    timed(0, OffMaintStatus, 0, 0, "MAINT_STATUS read", data);
+    timed(0, OffCntValid + CntStride * 7, 0, 0, "CNT_VALID read", data);
+    timed(1, OffDefaultPart, 0, 0, "DEFAULT_PART write", data);
+    timed(1, OffCqwinBaseLo + WinStride * 3, 32'h1000, 0, "CQWIN_BASE_LO write", data);
+    timed(1, OffIrqEnable, 32'h1e00, 0, "IRQ_ENABLE write", data);
+    timed(1, OffId, 0, 1, "ID write", data);
+    timed(0, 12'h5fc, 0, 1, "unmapped read", data);
+    timed(1, OffMaintCmd, 32'h3, 1, "MAINT_CMD write with OP 3", data);
+    wr(OffCqwinBaseLo + WinStride * 3, 0);
+
+    // A bad bit position is refused at once, without the drain
+    lines.push_back(addr_of(0, 12, 5));
+    write_lines(lines);
+    quiesce();
+    bankmap_write(32'h0000_008b, 1, access_cycle, done_cycle);
+    if (done_cycle - access_cycle != 2)
+      tb_error($sformatf(
+               "refused BANKMAP write ended in cycle %0d of its access phase, the third expected",
+               done_cycle - access_cycle + 1
+               ));
+    expect_reg(OffBankmap, 0, '1, "BANKMAP after a refused write:");
+
+    // MAINT_CMD and MAINT_LIMIT_HI writes while a CLEAN runs
+    lines.delete();
+    dirty_lines(64, 0, 3, lines);
+    write_lines(lines);
+    quiesce();
+    maint_start(OpClean, ScopeAllLines, 0, start);
+    rd(OffMaintStatus, status);
+    if (!status[StatusBusy]) tb_error("CLEAN ended before the busy checks");
+    wr(OffMaintCmd, 32'h0000_0121, 1);
+    wr(OffMaintLimitHi, 32'h12, 1);
+    wr(OffMaintBaseLo, 32'h40, 1);
+    rd(OffMaintStatus, status);
+    if (!status[StatusBusy]) tb_info("CLEAN ended during the busy checks");
+    expect_reg(OffMaintCmd, 0, 32'hf33, "MAINT_CMD after a refused write:");
+    expect_reg(OffMaintLimitHi, 0, '1, "MAINT_LIMIT_HI after a refused write:");
+    expect_reg(OffMaintBaseLo, 0, '1, "MAINT_BASE_LO after a refused write:");
+    wait_maint_done();
+    pm.maint_done(OpClean, ScopeAllLines, 0, 0, 0);
+
+    // FLUSH_ALL ignores a range whose limit is below its base; CLEAN does not
+    wr(OffMaintBaseLo, 32'h0000_2000);
+    wr(OffMaintLimitLo, 32'h0000_1000);
+    wr(OffMaintCmd, MaintStart | (32'(ScopeAddrRange) << 4) | 32'(OpClean), 1);
+    begin
+      longint rises;
+      bit err;
+      rises = flush_rises;
+      apb_access(1, OffMaintCmd, MaintStart | (32'(ScopeAddrRange) << 4) | 32'(OpFlushAll), data,
+                 err, access_cycle, start);
+      if (err) tb_error("FLUSH_ALL refused for its range scope");
+      else wait_flush_rise(rises, start, 20000, took);
+    end
+    wait_maint_done();
+    pm.maint_done(OpFlushAll, 0, 0, 0, 0);
+    check_caps("after FLUSH_ALL", 1, 3);
+    random_traffic(600, 25);
+    finish_checks();
+  endtask
+endclass
+
+// Register accesses whose setup phase falls in each of the first cycles after reset
+class hyd_test_rel_apb_first_cycle extends hyd_test_rel_apb_rules;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    bit [31:0] data;
+    for (int unsigned delay = 0; delay < 4; delay++) begin
+      int unsigned errors_before;
+      if (delay > 0) env.reset(8);
+      env.wait_cycles(delay);
+      errors_before = tb_errors;
+      timed(0, OffId, 0, 0, $sformatf("ID read %0d cycles after reset", delay + 1), data, 200);
+      if (tb_errors == errors_before && data != 32'h4859_444c)
+        tb_error($sformatf("ID reads %08h %0d cycles after reset", data, delay + 1));
+      tb_info($sformatf(
+              "setup phase %0d cycles after the release of reset: %s",
+              delay + 1,
+              tb_errors == errors_before ? "answered" : "not answered"
+              ));
+    end
+    env.reset(8);
+    wait_ready();
+    expect_reg(OffId, 32'h4859_444c, '1, "ID after initialization:");
+    random_traffic(300, 20);
+  endtask
+endclass
+
+function automatic hyd_test_base create_release_test(string name, hyd_env env);
+  hyd_test_rel_driver_calls driver_calls;
+  hyd_test_rel_cap_allowed_ways cap_allowed_ways;
+  hyd_test_rel_window_change window_change;
+  hyd_test_rel_err_count_evict err_count_evict;
+  hyd_test_rel_power_fail_reset power_fail_reset;
+  hyd_test_rel_apb_rules apb_rules;
+  hyd_test_rel_apb_first_cycle apb_first_cycle;
+  case (name)
+    "rel_driver_calls": begin
+      driver_calls = new(env);
+      return driver_calls;
+    end
+    "rel_cap_allowed_ways": begin
+      cap_allowed_ways = new(env);
+      return cap_allowed_ways;
+    end
+    "rel_window_change": begin
+      window_change = new(env);
+      return window_change;
+    end
+    "rel_err_count_evict": begin
+      err_count_evict = new(env);
+      return err_count_evict;
+    end
+    "rel_power_fail_reset": begin
+      power_fail_reset = new(env);
+      return power_fail_reset;
+    end
+    "rel_apb_first_cycle": begin
+      apb_first_cycle = new(env);
+      return apb_first_cycle;
+    end
+    "rel_apb_rules": begin
+      apb_rules = new(env);
+      return apb_rules;
+    end
+    default: return create_part_test(name, env);
+  endcase
+endfunction
