@@ -573,6 +573,245 @@ class hyd_test_rel_apb_first_cycle extends hyd_test_rel_apb_rules;
   endtask
 endclass
 
+// Memory port rules: interleaved fill beats, back-to-back write-back data, and in the edge
+// build write bursts alternating between the slices
+class hyd_test_rel_mem_port_rules extends hyd_test_flush_base;
+  bit watch;
+  longint aw_cycle[NumMem][$];
+  int unsigned aw_slice[NumMem][$];
+  longint w_cycle[NumMem][$];
+
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task start_port_watch();
+    fork
+      forever begin
+        @(negedge env.ctrl.clk_i);
+        #1.1;
+        if (watch && env.ctrl.rst_n === 1'b1) begin
+          foreach (env.mem[m]) begin
+            hyd_mem_axi_req_t q;
+            hyd_mem_axi_rsp_t r;
+            q = env.mem[m].vif.req;
+            r = env.mem[m].vif.rsp;
+            if (q.aw_valid && r.aw_ready) begin
+              aw_cycle[m].push_back(tb_cycle - 1);
+              aw_slice[m].push_back(q.aw.id[MemIdWidth-1:MshrIdxWidth]);
+            end
+            if (q.w_valid && r.w_ready) w_cycle[m].push_back(tb_cycle - 1);
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // A write-back whose AW was in before the previous one's data started sends its beats
+  // right behind that data
+  function void check_w_stream(int m);
+    int unsigned bursts;
+    int unsigned gaps;
+    bursts = w_cycle[m].size() / 2;
+    if (aw_cycle[m].size() < bursts) bursts = aw_cycle[m].size();
+    gaps = 0;
+    for (int unsigned k = 0; k < bursts; k++) begin
+      longint first;
+      longint last;
+      first = w_cycle[m][2*k];
+      last  = w_cycle[m][2*k+1];
+      if (aw_cycle[m][k] <= first && last != first + 1) gaps++;
+      if (k > 0 && aw_cycle[m][k] <= w_cycle[m][2*k-2] && first != w_cycle[m][2*k-1] + 1) begin
+        gaps++;
+        if (gaps <= 4)
+          tb_error($sformatf(
+                   "memory port %0d: write-back %0d starts its data in cycle %0d, %0d cycles after the previous one ended, its AW was in from cycle %0d",
+                   m,
+                   k,
+                   first,
+                   first - w_cycle[m][2*k-1] - 1,
+                   aw_cycle[m][k]
+                   ));
+      end
+    end
+    if (bursts < 100)
+      tb_error($sformatf("memory port %0d: only %0d write-backs seen during the flush", m, bursts));
+    tb_measure($sformatf("mem%0d_writeback_w_gaps", m), real'(gaps), "");
+    if (gaps > 4) tb_error($sformatf("memory port %0d: %0d idle W gaps in all", m, gaps));
+  endfunction
+
+  // Both slices are backlogged through the middle of the flush, so grants alternate
+  function void check_alternation();
+    int unsigned n;
+    int unsigned repeats;
+    n = aw_slice[0].size();
+    repeats = 0;
+    if (n < 100) tb_error($sformatf("only %0d write bursts seen on the shared port", n));
+    for (int unsigned i = n / 10 + 1; i < n - n / 10; i++)
+      if (aw_slice[0][i] == aw_slice[0][i-1]) repeats++;
+    tb_measure("edge_aw_same_slice_repeats", real'(repeats), "");
+    if (repeats != 0)
+      tb_error($sformatf(
+               "%0d write bursts in the middle of the flush followed one of the same slice", repeats));
+  endfunction
+
+  task body();
+    addr_t lines[$];
+    longint start;
+    longint took;
+    wait_ready();
+    start_monitors();
+    start_port_watch();
+
+    // Fill beats of different reads interleaved, with latency jitter and backpressure
+    foreach (env.mem[m]) env.mem[m].r_interleave = 1;
+    env.set_latency(30, 60);
+    env.set_backpressure(85, 80);
+    fp.hot_percent = 25;
+    fp.conflict_percent = 25;
+    random_traffic(4000, 45);
+    quiesce();
+    flush_and_wait(start, took, 40000);
+    wait_maint_done();
+    foreach (env.mem[m]) env.mem[m].r_interleave = 0;
+
+    // Write-back data on a memory that never stalls
+    env.set_latency(60);
+    env.set_backpressure(100, 100);
+    dirty_lines(512, 0, 200, lines);
+    write_lines(lines);
+    quiesce();
+    watch = 1;
+    flush_and_wait(start, took, 40000);
+    wait_maint_done();
+    quiesce();
+    watch = 0;
+    foreach (env.mem[m]) check_w_stream(m);
+    if (NumMem == 1 && NumSlices > 1) check_alternation();
+    random_traffic(500, 25);
+    finish_checks();
+  endtask
+endclass
+
+// Reset values at work: tagged partitions are uncached, no window matches, no stash lines
+class hyd_test_rel_reset_defaults extends hyd_test_stash_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    hyd_axi_txn list[$];
+    hyd_axi_txn reads[$];
+    addr_t uncached[$];
+    wait_ready();
+    start_monitors();
+
+    // Tagged writes and reads of partitions other than 0 go to memory
+    for (int s = 0; s < NumSlices; s++) begin
+      list.push_back(wr_line(s % NumReq, addr_of(s, 500 + s, 1), part_user(7)));
+      list.push_back(wr_bytes((s + 1) % NumReq, addr_of(s, 520 + s, 1) + 8, 16, part_user(9)));
+      list.push_back(rd_line((s + 2) % NumReq, addr_of(s, 540 + s, 1), part_user(12)));
+      uncached.push_back(addr_of(s, 500 + s, 1));
+      uncached.push_back(addr_of(s, 520 + s, 1));
+      uncached.push_back(addr_of(s, 540 + s, 1));
+    end
+
+    // Untagged requests, one with the stash hint, and writes where a window would be
+    for (int s = 0; s < NumSlices; s++) begin
+      list.push_back(wr_line(s % NumReq, addr_of(s, 560 + s, 1)));
+      list.push_back(wr_line((s + 1) % NumReq, addr_of(s, 580 + s, 1), 6'h20));
+      list.push_back(wr_bytes((s + 2) % NumReq, window_line(CqBase, s), 16));
+    end
+    wait_all(list);
+    quiesce();
+    env.wait_cycles(50);
+    foreach (uncached[i])
+      if (i % 3 != 2 && !memory_matches(line_of(uncached[i])))
+        tb_error($sformatf("write of an uncached partition to %010h not in memory", uncached[i]));
+    for (int e = 0; e < NumEvents; e++)
+      if (event_cycles[e].size() != 0)
+        tb_error($sformatf("event %0d pulsed with every window disabled", e));
+    expect_counts("reset values", 0, 3 * NumSlices, 3 * NumSlices, 0);
+    foreach (uncached[i]) reads.push_back(rd_line(i % NumReq, uncached[i]));
+    wait_all(reads);
+    foreach (reads[i])
+      if (was_hit(reads[i]))
+        tb_error($sformatf("line %010h of an uncached partition hit", uncached[i]));
+    quiesce();
+    check_caps("reset values", 1, 16);
+    finish_checks();
+  endtask
+endclass
+
+// A poisoned word from memory: partial overwrite keeps it, whole overwrite clears it, and
+// it counts as uncorrectable only when read from the data array
+class hyd_test_rel_poison_rules extends hyd_test_err_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    int unsigned slices[$];
+    wait_ready();
+    start_monitors();
+    slices.push_back(0);
+    if (NumSlices > 1) slices.push_back(NumSlices - 1);
+    foreach (slices[i]) begin
+      int unsigned s;
+      addr_t x;
+      line_t l;
+      hyd_axi_txn r;
+      hyd_axi_txn w;
+      bit [31:0] count;
+      s = slices[i];
+      x = addr_of(s, 600 + s, 9);
+      l = line_of(x);
+      clear_errors();
+      env.dram.poison[l] = 8'b0000_0100;
+      r = rd_line(0, x);
+      r.expect_slverr = 1;
+      env.wait_txn(r);
+      quiesce();
+      expect_reg(OffErrCount + 12, 0, '1, "ERR_COUNT 3 after a fill with RUSER poison:");
+
+      // The mark now lives only in the cache
+      env.dram.poison[l] = 8'b0;
+      rd(OffErrCount + 4, count);
+      r = rd_line(1 % NumReq, x);
+      r.expect_slverr = 1;
+      env.wait_txn(r);
+      if (!was_hit(r)) tb_error($sformatf("line %010h missed after its fill", x));
+      expect_reg(OffErrCount + 4, count + 1, '1, "ERR_COUNT 1 after a hit on the poisoned line:");
+
+      // Part of the word written: still poisoned, and written back with its mark
+      w = wr_bytes(2 % NumReq, x + 18, 4);
+      env.wait_txn(w);
+      w = wr_bytes(3 % NumReq, x + 40, 8);
+      env.wait_txn(w);
+      r = rd_line(0, x);
+      r.expect_slverr = 1;
+      env.wait_txn(r);
+      evict_set_lines(s, set_of(x), 300);
+      quiesce();
+      expect_memory_words(x, 8'b0000_0100, "after eviction of a partly overwritten poisoned word");
+      r = rd_line(1 % NumReq, x);
+      r.expect_slverr = 1;
+      env.wait_txn(r);
+
+      // The whole word written: good again
+      w = wr_bytes(2 % NumReq, x + 16, 8);
+      env.wait_txn(w);
+      r = rd_line(3 % NumReq, x);
+      env.wait_txn(r);
+      evict_set_lines(s, set_of(x), 400);
+      quiesce();
+      expect_memory_words(x, 8'b0, "after eviction of the overwritten word");
+    end
+    clear_errors();
+    finish_checks();
+  endtask
+endclass
+
 function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_driver_calls driver_calls;
   hyd_test_rel_cap_allowed_ways cap_allowed_ways;
@@ -581,6 +820,9 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_power_fail_reset power_fail_reset;
   hyd_test_rel_apb_rules apb_rules;
   hyd_test_rel_apb_first_cycle apb_first_cycle;
+  hyd_test_rel_mem_port_rules mem_port_rules;
+  hyd_test_rel_reset_defaults reset_defaults;
+  hyd_test_rel_poison_rules poison_rules;
   case (name)
     "rel_driver_calls": begin
       driver_calls = new(env);
@@ -601,6 +843,18 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
     "rel_power_fail_reset": begin
       power_fail_reset = new(env);
       return power_fail_reset;
+    end
+    "rel_mem_port_rules": begin
+      mem_port_rules = new(env);
+      return mem_port_rules;
+    end
+    "rel_reset_defaults": begin
+      reset_defaults = new(env);
+      return reset_defaults;
+    end
+    "rel_poison_rules": begin
+      poison_rules = new(env);
+      return poison_rules;
     end
     "rel_apb_first_cycle": begin
       apb_first_cycle = new(env);
