@@ -812,6 +812,76 @@ class hyd_test_rel_poison_rules extends hyd_test_err_base;
   endtask
 endclass
 
+// B waits for the slice to accept the write, and same-ID Bs keep AW order across slices
+class hyd_test_rel_b_order extends hyd_test_queue_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    env.set_latency(1500);
+    set_fills_in_order(1);
+    wait_ready();
+    start_monitors();
+    start_mem_log();
+    for (int s = 0; s < NumSlices; s++) begin
+      hyd_axi_txn fillers[$];
+      line_t filler_lines[$];
+      hyd_axi_txn first;
+      hyd_axi_txn second;
+      hyd_axi_txn other;
+      int unsigned t;
+      longint from;
+      longint fill;
+      t = (s + 1) % NumSlices;
+      from = tb_cycle;
+      fill_mshrs(s, 300 + s, 0, fillers, filler_lines);
+      foreach (fillers[k]) wait_started(fillers[k]);
+      env.wait_cycles(10);
+
+      // A partial write miss that must wait for an MSHR, then writes to another slice
+      first = wr_bytes(0, bank_line(s, 0, 700, 300 + s) + 8, 16, 0, 0);
+      first.id = 8'h37;
+      second = wr_line(0, bank_line(t, 1, 700, 300 + s), 0, 0, 0);
+      second.id = 8'h37;
+      other = wr_line(0, bank_line(t, 1, 702, 300 + s), 0, 0, 0);
+      other.id = 8'h38;
+      env.wait_txn(first);
+      env.wait_txn(second);
+      env.wait_txn(other);
+      wait_all(fillers);
+      fill = nth_fill(filler_lines, 0, from);
+      if (fill < 0) begin
+        tb_error($sformatf("slice %0d: no fill of the MSHR fillers returned", s));
+      end else if (first.t_b <= fill) begin
+        tb_error($sformatf(
+                 "slice %0d: B of a write miss in cycle %0d, before any MSHR could free (first fill in cycle %0d)",
+                 s,
+                 first.t_b,
+                 fill
+                 ));
+      end
+      if (second.t_b <= first.t_b)
+        tb_error($sformatf(
+                 "slice %0d: B of the younger same-ID write in cycle %0d, the older one's in %0d",
+                 s,
+                 second.t_b,
+                 first.t_b
+                 ));
+      tb_info($sformatf(
+              "slice %0d: first fill %0d, Bs of ID 37h in %0d and %0d, of ID 38h in %0d",
+              s,
+              fill,
+              first.t_b,
+              second.t_b,
+              other.t_b
+              ));
+      quiesce();
+    end
+    finish_checks();
+  endtask
+endclass
+
 function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_driver_calls driver_calls;
   hyd_test_rel_cap_allowed_ways cap_allowed_ways;
@@ -823,6 +893,7 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_mem_port_rules mem_port_rules;
   hyd_test_rel_reset_defaults reset_defaults;
   hyd_test_rel_poison_rules poison_rules;
+  hyd_test_rel_b_order b_order;
   case (name)
     "rel_driver_calls": begin
       driver_calls = new(env);
@@ -855,6 +926,10 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
     "rel_poison_rules": begin
       poison_rules = new(env);
       return poison_rules;
+    end
+    "rel_b_order": begin
+      b_order = new(env);
+      return b_order;
     end
     "rel_apb_first_cycle": begin
       apb_first_cycle = new(env);
