@@ -882,6 +882,97 @@ class hyd_test_rel_b_order extends hyd_test_queue_base;
   endtask
 endclass
 
+// CLEAN and CLEAN_INV while other lines take traffic: at DONE, memory holds every write to the
+// scope whose B came before START, and CLEAN_INV leaves those lines invalid
+class hyd_test_rel_maint_under_traffic extends hyd_test_flush_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    string names[3];
+    names = '{"CLEAN of all lines", "CLEAN_INV of a range", "CLEAN_INV of partition 0"};
+    env.set_backpressure(90, 85);
+    env.set_latency(40, 30);
+    wait_ready();
+    start_monitors();
+    for (int round = 0; round < 3; round++) begin
+      addr_t lines[$];
+      hyd_axi_txn late[$];
+      hyd_axi_txn reads[$];
+      longint last_b[line_t];
+      addr_t base;
+      addr_t limit;
+      longint start;
+      int unsigned checked;
+      bit traffic_done;
+      int unsigned op;
+      int unsigned scope;
+      op = (round == 0) ? OpClean : OpCleanInv;
+      scope = (round == 0) ? ScopeAllLines : (round == 1) ? ScopeAddrRange : ScopePartition;
+      for (int k = 0; k < 16; k++)
+        for (int s = 0; s < NumSlices; s++) lines.push_back(addr_of(s, 64 * k + 7 * s, 3000 + round));
+      base = lines[0];
+      limit = lines[0];
+      foreach (lines[i]) begin
+        if (lines[i] < base) base = lines[i];
+        if (lines[i] > limit) limit = lines[i];
+      end
+      write_lines(lines);
+      quiesce();
+
+      // Traffic elsewhere, and a second wave of partial writes to the scope racing the START
+      traffic_done = 0;
+      fork
+        begin
+          random_traffic(2500, 35);
+          traffic_done = 1;
+        end
+      join_none
+      env.wait_cycles(300);
+      for (int i = 0; i < lines.size(); i += 2)
+        late.push_back(wr_bytes(i % NumReq, lines[i] + 16 * (i % 4), 16));
+      env.wait_cycles($urandom_range(12, 0));
+      if (scope == ScopeAddrRange) maint_start(op, scope, 0, start, base, limit);
+      else maint_start(op, scope, 0, start);
+      wait_maint_done();
+      tb_info($sformatf("%s under traffic: START in cycle %0d, DONE by %0d", names[round], start,
+                        tb_cycle));
+
+      // Lines whose every write had its B before START are in memory
+      checked = 0;
+      foreach (late[i]) begin
+        if (late[i].t_b < 0 || late[i].t_b >= start) last_b[line_of(late[i].addr)] = 1;
+      end
+      foreach (lines[i]) begin
+        if (last_b.exists(line_of(lines[i]))) continue;
+        checked++;
+        if (!memory_matches(line_of(lines[i])))
+          tb_error($sformatf("%s: line %010h not in memory at DONE", names[round], lines[i]));
+      end
+      tb_measure($sformatf("maint_round%0d_lines_checked", round), real'(checked), "");
+      if (checked < lines.size() / 2)
+        tb_error($sformatf("%s: only %0d lines could be checked", names[round], checked));
+
+      // CLEAN_INV left them invalid
+      if (op == OpCleanInv) begin
+        foreach (lines[i]) begin
+          if (!last_b.exists(line_of(lines[i])))
+            reads.push_back(rd_line(i % NumReq, lines[i], 0, 1, 0));
+        end
+        wait_all(reads);
+        foreach (reads[i])
+          if (was_hit(reads[i]))
+            tb_error($sformatf("%s: line %010h still valid at DONE", names[round], reads[i].addr));
+      end
+      wait_all(late);
+      while (!traffic_done) env.wait_cycles(1);
+      quiesce();
+    end
+    finish_checks();
+  endtask
+endclass
+
 function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_driver_calls driver_calls;
   hyd_test_rel_cap_allowed_ways cap_allowed_ways;
@@ -894,6 +985,7 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_reset_defaults reset_defaults;
   hyd_test_rel_poison_rules poison_rules;
   hyd_test_rel_b_order b_order;
+  hyd_test_rel_maint_under_traffic maint_under_traffic;
   case (name)
     "rel_driver_calls": begin
       driver_calls = new(env);
@@ -930,6 +1022,10 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
     "rel_b_order": begin
       b_order = new(env);
       return b_order;
+    end
+    "rel_maint_under_traffic": begin
+      maint_under_traffic = new(env);
+      return maint_under_traffic;
     end
     "rel_apb_first_cycle": begin
       apb_first_cycle = new(env);
