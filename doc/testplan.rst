@@ -634,3 +634,210 @@ names from the first line of each row, so a row keeps all its names there.
        bank map drain and a power-fail flush.
    * - ``edge_arbitration``
      - Both edge slices request the shared memory port in one cycle.
+
+Release audit
+-------------
+
+Before release we went through the requirements and every rule of the
+interface specification and looked for a top-level test that checks each one
+against the reference model in both builds. The table lists the rules with
+the tests that check them. Tests whose names start with ``rel_`` were added
+in this audit. Unless the table says otherwise, every test runs in both
+builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - The driver's calls: bank map on an empty cache, partition 3 with ways
+       0x00F0, stash ways 0x0030 and a cap of 512, window 5 at
+       0x8_4000_0000, CLEAN_INV of partition 3, FLUSH_ALL and flush_done
+     - ``rel_driver_calls``, ``hash_placement``, ``maint_scopes``
+   * - Bank bits fold into the slice and the set bits below the page
+       offset only, and the hash is a bijection
+     - ``hash_placement``, ``rel_driver_calls``, the hash proof
+   * - Partition and stash hint on AxUSER, untagged writes assigned by a
+       window, DEFAULT_PART
+     - ``partition_ways``, ``window_rules``, ``rel_window_change``,
+       ``rel_reset_defaults``
+   * - Reset values at work: tagged partitions other than 0 are uncached,
+       no window matches, partition 0 holds no stash lines
+     - ``rel_reset_defaults``, ``reset_first_access``
+   * - A full-line write allocates without a fill read
+     - ``dr15_cq_zeroing``, ``window_ack_latency``, ``rel_driver_calls``
+   * - A partial write merges with the fill in its MSHR
+     - ``dr01_read_then_write``, ``dr03_full_write_into_fetching_mshr``,
+       ``dr_model_7``, ``event_pulse``, ``rel_cap_allowed_ways``
+   * - B follows the slice's acceptance of every line piece, in AW order per
+       AWID across slices
+     - ``rel_b_order``, ``window_ack_latency``
+   * - The event pulses once the merged line is readable, tagged writes give
+       no pulse, and pulses of one cycle merge
+     - ``event_pulse``, ``event_merge``, ``dr10_fill_error_window``
+   * - A disabled or moved window leaves its lines' owner and stash flag,
+       and read counters go to the partition of the request
+     - ``rel_window_change``
+   * - No dirty count passes its cap, and a dirtying write at the cap is
+       written through
+     - every test (caps are read after each phase), ``dr06_small_caps``,
+       ``dr_model_10``, ``cap_reject``, ``dr16_youngest_copy``,
+       ``rel_driver_calls``
+   * - A write-through miss is installed clean only in an invalid or clean
+       allowed way, and not at all when every allowed way is dirty
+     - ``rel_cap_allowed_ways``
+   * - The high watermark starts background cleaning
+     - ``high_watermark``, ``cap_clean``
+   * - SECDED per 64 bits, tag parity, SLVERR on an uncorrectable read
+     - ``err_single_bit``, ``err_double_bit``, ``err_tag_parity``,
+       ``dr09_poison``, ``dr09_poison_maint``, ``rel_poison_rules``
+   * - ERR_COUNT counts reads of the data array, including a dirty eviction
+       and a clean, and the written-back word is the corrected one
+     - ``rel_err_count_evict``, ``counter_error_burst``
+   * - A poisoned word stays poisoned after a write of part of it, and a
+       word that arrived on RUSER counts when a hit reads it
+     - ``rel_poison_rules``
+   * - Memory errors, the first-error log and ``irq_o`` under IRQ_ENABLE,
+       MAINT_DONE and FLUSH_DONE in IRQ_STATUS
+     - ``err_mem_resp``, ``power_fail_flush``, ``rel_driver_calls``
+   * - Every read returns the last write in slice order
+     - the scoreboard, in every test
+   * - Memory equals the flat model at ``flush_done_o``
+     - every FLUSH_ALL and power-fail test, ``rel_mem_port_rules``,
+       ``rel_power_fail_reset``
+   * - The five corner cases of the requirements
+     - ``dr02_write_to_evicting_line``, ``way_mask_shrink``,
+       ``dr07_flush_at_cap``, ``same_id_four_slices``, ``bankmap_reject``
+   * - Burst kinds, sizes, strobes and exclusive accesses answered OKAY
+     - ``random_traffic``, ``dr04_wrap_offsets``
+   * - Read ordering: same ARID in AR order, a line piece never split,
+       RLAST
+     - the requester BFM, in every test, ``same_id_four_slices``,
+       ``sr6_burst_interleave``, ``model_park_same_id``
+   * - Bank map sequence: ports held, drain, refusal on a non-empty cache,
+       refusal of a bad position without the drain
+     - ``bankmap_reject``, ``dr11_bankmap_mid_burst``,
+       ``bankmap_during_miss``, ``bankmap_reads_queued``, ``rel_apb_rules``
+   * - Memory port burst form, IDs, strobes and outstanding limits
+     - the memory model, in every test, ``tracker_full``
+   * - Fill beats of different reads may interleave
+     - ``rel_mem_port_rules``
+   * - W beats of consecutive write-backs follow without idle cycles, and
+       in the edge build write bursts alternate between the slices
+     - ``rel_mem_port_rules``
+   * - A fill follows the B of a write of its line, or copies a full
+       write-back entry
+     - ``dr16_youngest_copy``, ``miss_behind_partial_wb``, ``dr_model_4``,
+       ``dr_model_13``
+   * - An ordinary register access has two wait states
+     - ``rel_apb_rules``
+   * - The register port works from the first cycle after reset and
+       during initialization
+     - ``rel_apb_first_cycle`` (known), ``rel_apb_rules``, ``regs_access``
+   * - Reset values, PSTRB and the PSLVERR rules, including MAINT_CMD and
+       the range registers while busy and FLUSH_ALL ignoring its scope
+     - ``regs_access``, ``maint_scopes``, ``window_rules``, ``cap_reject``,
+       ``rel_apb_rules``
+   * - Maintenance under traffic covers what was accepted before START
+     - ``rel_maint_under_traffic``, ``maint_scopes``,
+       ``sr5_clean_inv_outstanding_miss``
+   * - Power failure replaces a running operation, and reset clears it
+     - ``power_fail_flush``, ``sr2_power_fail_under_writes``,
+       ``rel_power_fail_reset``
+   * - A reset under traffic, then an access in the first cycle the ports
+       accept, with nothing written back of the discarded lines
+     - ``reset_mid_traffic``, ``reset_mid_flush``, ``reset_during_init``,
+       ``reset_reads_queued``, ``rel_power_fail_reset``
+   * - The performance targets
+     - ``idle_hit_latency``, ``load_80`` (known), ``window_ack_latency``,
+       ``cq_hit_rate_short``, ``flush_target`` (array build only)
+
+The new tests were run one at a time with
+``make test-run-<name>.<seed>.<status> BUILD=array`` on seed 1 and
+``BUILD=edge`` on seed 11. The other tests of the table were not run again in
+the audit. Their status is the one in the test list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - Test
+     - Array
+     - Edge
+     - Stimulus and check
+   * - ``rel_driver_calls``
+     - pass
+     - pass
+     - The driver's calls in order, 64 queue lines zeroed and eight
+       completions polled, partition 3 written past its cap (CNT_DIRTY 3
+       reads 512, the rest written through), CLEAN_INV of partition 3,
+       FLUSH_ALL, and a refused bank map write on the full cache.
+   * - ``rel_cap_allowed_ways``
+     - pass
+     - pass
+     - Partition 4 with a cap of zero writes into sets where partition 5
+       holds two dirty lines, or one dirty and one clean line, in the same
+       two ways. Reads from an uncached partition show which lines were
+       installed.
+   * - ``rel_window_change``
+     - pass
+     - pass
+     - Window 5 disabled and then moved one page up while its stash lines
+       stay resident.
+   * - ``rel_err_count_evict``
+     - pass
+     - pass
+     - A corrected line read three times and evicted dirty counts four, a
+       cleaned one counts one, and memory holds the corrected data.
+   * - ``rel_poison_rules``
+     - pass
+     - pass
+     - A word poisoned on RUSER, then written in part and in whole, with
+       evictions between.
+   * - ``rel_b_order``
+     - pass
+     - pass
+     - Every MSHR of a slice busy on a 1,500-cycle memory, then a partial
+       write miss to it and a write with the same AWID to another slice.
+   * - ``rel_mem_port_rules``
+     - pass
+     - pass
+     - Random traffic with interleaved fill beats, then FLUSH_ALL of 512
+       dirty lines per slice on a memory that never stalls.
+   * - ``rel_maint_under_traffic``
+     - pass
+     - pass
+     - CLEAN of all lines, CLEAN_INV of a range and CLEAN_INV of a
+       partition while other lines take random traffic and partial writes
+       race the START.
+   * - ``rel_power_fail_reset``
+     - pass
+     - pass
+     - Reset during a power-fail flush under write traffic, with a read and
+       a write offered in the first cycle after it.
+   * - ``rel_reset_defaults``
+     - pass
+     - pass
+     - Tagged, untagged, stash-hinted and window-address requests on a
+       cache with reset register values.
+   * - ``rel_apb_rules``
+     - pass
+     - pass
+     - Access timing during initialization and after it, a refused bank
+       map position, and maintenance registers written while CLEAN runs.
+   * - ``rel_apb_first_cycle``
+     - known
+     - known
+     - A register read whose setup phase is sampled 2, 3, 4 and 5 rising
+       edges after ``rst_ni`` rises. The read sampled on the second edge is
+       never answered.
+
+Some rules have no test yet. The example of a cap share of one, where a
+write miss evicts its partition's only dirty line and both lines go to
+memory, contradicts the rule that a write-through miss is not installed
+when every allowed way holds a dirty line, so we test only what both
+readings share (no count passes its cap, and the data is right). A request
+that the port matched against a window just before the window changed is not
+forced by any test, nor is an injected error that lands on traffic. The
+saturation of ERR_COUNT and of the counters is not reached.
