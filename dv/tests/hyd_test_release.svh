@@ -973,6 +973,66 @@ class hyd_test_rel_maint_under_traffic extends hyd_test_flush_base;
   endtask
 endclass
 
+// W presented ahead of AW, from reset on: no W beat is taken before its AW
+class hyd_test_rel_w_after_aw extends hyd_test_base;
+  longint aw_taken[NumReq];
+  longint bursts_written[NumReq];
+  int unsigned early;
+
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task start_w_watch();
+    fork
+      forever begin
+        @(negedge env.ctrl.clk_i);
+        #1.1;
+        if (env.ctrl.rst_n === 1'b1) begin
+          foreach (env.req[p]) begin
+            hyd_req_axi_req_t q;
+            hyd_req_axi_rsp_t r;
+            q = env.req[p].vif.req;
+            r = env.req[p].vif.rsp;
+            if (q.aw_valid && r.aw_ready) aw_taken[p]++;
+            if (q.w_valid && r.w_ready) begin
+              if (aw_taken[p] <= bursts_written[p]) begin
+                early++;
+                if (early <= 4)
+                  tb_error($sformatf("port %0d took a W beat in cycle %0d before its AW", p,
+                                     tb_cycle - 1));
+              end
+              if (q.w.last) bursts_written[p]++;
+            end
+          end
+        end
+      end
+    join_none
+  endtask
+
+  task body();
+    start_w_watch();
+    foreach (env.req[p]) begin
+      env.req[p].w_lead_percent = 100;
+      env.req[p].ax_valid_percent = 30;
+    end
+
+    // Offered during initialization
+    for (int p = 0; p < NumReq; p++) begin
+      void'(line_write(p, fp.cold_base + 40'h1_0000 * p, 2));
+      void'(line_write(p, fp.hot_base + 40'h100 * p));
+    end
+    wait_ready();
+    random_traffic(2500, 40, 80);
+    env.wait_ports_idle();
+    foreach (env.req[p])
+      if (aw_taken[p] != bursts_written[p])
+        tb_error($sformatf("port %0d: %0d AWs and %0d finished W bursts", p, aw_taken[p],
+                           bursts_written[p]));
+    tb_measure("w_before_aw", real'(early), "");
+  endtask
+endclass
+
 function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_driver_calls driver_calls;
   hyd_test_rel_cap_allowed_ways cap_allowed_ways;
@@ -986,6 +1046,7 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_poison_rules poison_rules;
   hyd_test_rel_b_order b_order;
   hyd_test_rel_maint_under_traffic maint_under_traffic;
+  hyd_test_rel_w_after_aw w_after_aw;
   case (name)
     "rel_driver_calls": begin
       driver_calls = new(env);
@@ -1026,6 +1087,10 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
     "rel_maint_under_traffic": begin
       maint_under_traffic = new(env);
       return maint_under_traffic;
+    end
+    "rel_w_after_aw": begin
+      w_after_aw = new(env);
+      return w_after_aw;
     end
     "rel_apb_first_cycle": begin
       apb_first_cycle = new(env);
