@@ -679,6 +679,9 @@ builds.
    * - A disabled or moved window leaves its lines' owner and stash flag,
        and read counters go to the partition of the request
      - ``rel_window_change``
+   * - Requests matched before a window change keep the old window, and
+       later ones see the new one
+     - ``rel_window_race``
    * - No dirty count passes its cap, and a dirtying write at the cap is
        written through
      - every test (caps are read after each phase), ``dr06_small_caps``,
@@ -711,6 +714,9 @@ builds.
        ``dr07_flush_at_cap``, ``same_id_four_slices``, ``bankmap_reject``
    * - Burst kinds, sizes, strobes and exclusive accesses answered OKAY
      - ``random_traffic``, ``dr04_wrap_offsets``
+   * - W beats are taken only for a burst whose AW was taken, and not
+       during initialization
+     - ``rel_w_after_aw``
    * - Read ordering: same ARID in AR order, a line piece never split,
        RLAST
      - the requester BFM, in every test, ``same_id_four_slices``,
@@ -816,6 +822,18 @@ the audit. Their status is the one in the test list.
      - pass
      - Reset during a power-fail flush under write traffic, with a read and
        a write offered in the first cycle after it.
+   * - ``rel_window_race``
+     - pass
+     - pass
+     - Untagged writes to all 64 lines of window 5, three cycles apart,
+       while the window is disabled. Writes whose B came before the
+       register write must be stash lines of partition 3, writes whose AW
+       came after it lines of partition 0.
+   * - ``rel_w_after_aw``
+     - pass
+     - pass
+     - Every write offers its W beats ahead of AW, from reset on, with AW
+       held back at random. No W beat is taken before its AW.
    * - ``rel_reset_defaults``
      - pass
      - pass
@@ -837,7 +855,6 @@ Some rules have no test yet. The example of a cap share of one, where a
 write miss evicts its partition's only dirty line and both lines go to
 memory, contradicts the rule that a write-through miss is not installed
 when every allowed way holds a dirty line, so we test only what both
-readings share (no count passes its cap, and the data is right). A request
-that the port matched against a window just before the window changed is not
-forced by any test, nor is an injected error that lands on traffic. The
-saturation of ERR_COUNT and of the counters is not reached.
+readings share (no count passes its cap, and the data is right). No test
+lets an injected error land on traffic, and the saturation of ERR_COUNT and
+of the counters is not reached.

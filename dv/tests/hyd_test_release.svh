@@ -1033,6 +1033,84 @@ class hyd_test_rel_w_after_aw extends hyd_test_base;
   endtask
 endclass
 
+// A window disabled while untagged writes to it stream in: each write lands in the old or the
+// new window state as a whole, and the timing bounds which
+class hyd_test_rel_window_race extends hyd_test_stash_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    hyd_axi_txn list[$];
+    bit [31:0] unused;
+    bit err;
+    longint access_cycle;
+    longint done_cycle;
+    int unsigned matched_old;
+    int unsigned matched_new;
+    bit [31:0] valid3;
+    bit [31:0] stash3;
+    bit [31:0] valid0;
+    wait_ready();
+    start_monitors();
+    set_part(3, 16'h00f0, 16'h0030);
+    set_window(5, CqBase, 12, 3, 5);
+    fork
+      for (int i = 0; i < 64; i++) begin
+        list.push_back(wr_line(i % NumReq, CqBase + 64 * i, 0, 0, 0));
+        env.wait_cycles(3);
+      end
+      begin
+        env.wait_cycles(90);
+        apb_access(1, OffCqwinCtrl + WinStride * 5, {3'b0, 5'd5, 4'b0, 4'd3, 3'b0, 5'd12, 8'h0},
+                   unused, err, access_cycle, done_cycle);
+        if (err) tb_error("disabling window 5 answered PSLVERR");
+      end
+    join
+    wait_all(list);
+    quiesce();
+    env.wait_cycles(50);
+
+    // Matched before the write began, or after it ended
+    matched_old = 0;
+    matched_new = 0;
+    foreach (list[i]) begin
+      if (list[i].t_b < access_cycle) matched_old++;
+      else if (list[i].t_ax > done_cycle) matched_new++;
+    end
+    rd(OffCntValid + CntStride * 3, valid3);
+    rd(OffCntStash + CntStride * 3, stash3);
+    rd(OffCntValid, valid0);
+    tb_info($sformatf(
+            "window disabled from cycle %0d to %0d: %0d writes before it, %0d after, %0d lines in partition 3",
+            access_cycle,
+            done_cycle,
+            matched_old,
+            matched_new,
+            valid3
+            ));
+    if (matched_old == 0 || matched_new == 0)
+      tb_error("the window change did not fall inside the stream");
+    if (valid3 < matched_old || valid3 > 64 - matched_new)
+      tb_error($sformatf(
+               "%0d lines in partition 3, between %0d and %0d expected",
+               valid3,
+               matched_old,
+               64 - matched_new
+               ));
+    if (stash3 != valid3)
+      tb_error($sformatf("%0d stash lines of %0d in partition 3", stash3, valid3));
+    if (valid0 != 64 - valid3)
+      tb_error($sformatf("%0d lines in partition 0, %0d expected", valid0, 64 - valid3));
+    if (event_cycles[5].size() > valid3)
+      tb_error($sformatf("%0d pulses of event 5 for %0d window lines", event_cycles[5].size(),
+                         valid3));
+    if (event_cycles[5].size() == 0) tb_error("no pulse of event 5");
+    random_traffic(500, 25);
+    quiesce();
+  endtask
+endclass
+
 function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_driver_calls driver_calls;
   hyd_test_rel_cap_allowed_ways cap_allowed_ways;
@@ -1047,6 +1125,7 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_b_order b_order;
   hyd_test_rel_maint_under_traffic maint_under_traffic;
   hyd_test_rel_w_after_aw w_after_aw;
+  hyd_test_rel_window_race window_race;
   case (name)
     "rel_driver_calls": begin
       driver_calls = new(env);
@@ -1091,6 +1170,10 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
     "rel_w_after_aw": begin
       w_after_aw = new(env);
       return w_after_aw;
+    end
+    "rel_window_race": begin
+      window_race = new(env);
+      return window_race;
     end
     "rel_apb_first_cycle": begin
       apb_first_cycle = new(env);
