@@ -725,6 +725,9 @@ builds.
        refusal of a bad position without the drain
      - ``bankmap_reject``, ``dr11_bankmap_mid_burst``,
        ``bankmap_during_miss``, ``bankmap_reads_queued``, ``rel_apb_rules``
+   * - A bank map write waits for initialization and for a running
+       maintenance operation
+     - ``rel_bankmap_drain``
    * - Memory port burst form, IDs, strobes and outstanding limits
      - the memory model, in every test, ``tracker_full``
    * - Fill beats of different reads may interleave
@@ -834,6 +837,12 @@ the audit. Their status is the one in the test list.
      - pass
      - Every write offers its W beats ahead of AW, from reset on, with AW
        held back at random. No W beat is taken before its AW.
+   * - ``rel_bankmap_drain``
+     - pass
+     - pass
+     - A bank map write during initialization (taken), one behind CLEAN_INV
+       of everything on a quiet cache (taken after DONE) and one behind
+       CLEAN (refused after DONE).
    * - ``rel_reset_defaults``
      - pass
      - pass

@@ -1111,6 +1111,63 @@ class hyd_test_rel_window_race extends hyd_test_stash_base;
   endtask
 endclass
 
+// A bank map write waits for initialization and for a running maintenance operation
+class hyd_test_rel_bankmap_drain extends hyd_test_regs_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    addr_t lines[$];
+    longint access_cycle;
+    longint done_cycle;
+    longint start;
+    bit [31:0] status;
+    start_ready_watch();
+
+    // During initialization: the cache is empty, so the map is taken
+    env.wait_cycles(5);
+    bankmap_write(32'h9190_8e8d, 0, access_cycle, done_cycle);
+    if (env.req[0].first_accept >= 0 && env.req[0].first_accept <= done_cycle)
+      tb_error($sformatf("port 0 accepted in cycle %0d, during the bank map write",
+                         env.req[0].first_accept));
+    tb_bankmap = map_of(32'h9190_8e8d);
+    expect_reg(OffBankmap, 32'h9190_8e8d, '1, "BANKMAP written during initialization:");
+    wait_ready();
+    start_monitors();
+    random_traffic(800, 30);
+    quiesce();
+
+    // Behind CLEAN_INV of everything on a quiet cache: taken once the cache is empty
+    dirty_lines(64, 0, 7, lines);
+    write_lines(lines);
+    quiesce();
+    maint_start(OpCleanInv, ScopeAllLines, 0, start);
+    bankmap_write(32'h279e_148c, 0, access_cycle, done_cycle);
+    rd(OffMaintStatus, status);
+    if (status[StatusBusy] || !status[StatusDone])
+      tb_error($sformatf("MAINT_STATUS %08h after a bank map write behind CLEAN_INV", status));
+    pm.maint_done(OpCleanInv, ScopeAllLines, 0, 0, 0);
+    tb_bankmap = map_of(32'h279e_148c);
+    expect_reg(OffBankmap, 32'h279e_148c, '1, "BANKMAP written behind CLEAN_INV:");
+    foreach (lines[i])
+      if (!memory_matches(line_of(lines[i])))
+        tb_error($sformatf("line %010h not in memory after CLEAN_INV", lines[i]));
+    random_traffic(800, 30);
+    quiesce();
+
+    // Behind CLEAN: lines stay valid, so the map is refused
+    maint_start(OpClean, ScopeAllLines, 0, start);
+    bankmap_write(32'h0, 1, access_cycle, done_cycle);
+    rd(OffMaintStatus, status);
+    if (status[StatusBusy] || !status[StatusDone])
+      tb_error($sformatf("MAINT_STATUS %08h after a bank map write behind CLEAN", status));
+    expect_reg(OffBankmap, 32'h279e_148c, '1, "BANKMAP after a refused write behind CLEAN:");
+    random_traffic(600, 30);
+    finish_checks();
+  endtask
+endclass
+
 function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_driver_calls driver_calls;
   hyd_test_rel_cap_allowed_ways cap_allowed_ways;
@@ -1126,6 +1183,7 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_maint_under_traffic maint_under_traffic;
   hyd_test_rel_w_after_aw w_after_aw;
   hyd_test_rel_window_race window_race;
+  hyd_test_rel_bankmap_drain bankmap_drain;
   case (name)
     "rel_driver_calls": begin
       driver_calls = new(env);
@@ -1174,6 +1232,10 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
     "rel_window_race": begin
       window_race = new(env);
       return window_race;
+    end
+    "rel_bankmap_drain": begin
+      bankmap_drain = new(env);
+      return bankmap_drain;
     end
     "rel_apb_first_cycle": begin
       apb_first_cycle = new(env);
