@@ -176,15 +176,14 @@ class hyd_test_rel_cap_allowed_ways extends hyd_test_ext;
     wait_all(reads);
     foreach (reads[i])
       if (was_hit(reads[i]))
-        tb_error($sformatf(
-                 "line %010h hit although every allowed way held a dirty line", through[i]));
+        tb_error($sformatf("line %010h hit although every allowed way held a dirty line", through[i]
+                 ));
     reads.delete();
     foreach (installed[i]) reads.push_back(rd_line(i % NumReq, installed[i], part_user(6), 1, 0));
     foreach (kept[i]) reads.push_back(rd_line(i % NumReq, kept[i], part_user(6), 1, 0));
     wait_all(reads);
     foreach (reads[i])
-      if (!was_hit(reads[i]))
-        tb_error($sformatf("line %010h missed", reads[i].addr));
+      if (!was_hit(reads[i])) tb_error($sformatf("line %010h missed", reads[i].addr));
     quiesce();
     expect_counts("after the reads", 4, NumSlices, 0);
     expect_counts("after the reads", 5, 5 * NumSlices, 5 * NumSlices);
@@ -228,8 +227,7 @@ class hyd_test_rel_window_change extends hyd_test_stash_base;
     list.delete();
     foreach (lines[i]) list.push_back(rd_line(0, lines[i]));
     wait_all(list);
-    foreach (list[i])
-      if (!was_hit(list[i])) tb_error($sformatf("line %010h missed", lines[i]));
+    foreach (list[i]) if (!was_hit(list[i])) tb_error($sformatf("line %010h missed", lines[i]));
     expect_reg(OffCntReadHit, n, '1, "CNT_READ_HIT 0 after untagged reads of partition 3 lines:");
     expect_reg(OffCntReadHit + CntStride * 3, 0, '1, "CNT_READ_HIT 3:");
     expect_reg(OffCntReadMiss, 0, '1, "CNT_READ_MISS 0:");
@@ -648,15 +646,16 @@ class hyd_test_rel_mem_port_rules extends hyd_test_flush_base;
     repeats = 0;
     if (n < 100) tb_error($sformatf("only %0d write bursts seen on the shared port", n));
     for (int unsigned i = n / 10 + 1; i < n - n / 10; i++)
-      if (aw_slice[0][i] == aw_slice[0][i-1]) repeats++;
+    if (aw_slice[0][i] == aw_slice[0][i-1]) repeats++;
     tb_measure("edge_aw_same_slice_repeats", real'(repeats), "");
     if (repeats != 0)
       tb_error($sformatf(
-               "%0d write bursts in the middle of the flush followed one of the same slice", repeats));
+               "%0d write bursts in the middle of the flush followed one of the same slice", repeats
+               ));
   endfunction
 
   task body();
-    addr_t lines[$];
+    addr_t  lines [$];
     longint start;
     longint took;
     wait_ready();
@@ -900,7 +899,7 @@ class hyd_test_rel_maint_under_traffic extends hyd_test_flush_base;
       addr_t lines[$];
       hyd_axi_txn late[$];
       hyd_axi_txn reads[$];
-      longint last_b[line_t];
+      bit raced[line_t];
       addr_t base;
       addr_t limit;
       longint start;
@@ -911,8 +910,8 @@ class hyd_test_rel_maint_under_traffic extends hyd_test_flush_base;
       op = (round == 0) ? OpClean : OpCleanInv;
       scope = (round == 0) ? ScopeAllLines : (round == 1) ? ScopeAddrRange : ScopePartition;
       for (int k = 0; k < 16; k++)
-        for (int s = 0; s < NumSlices; s++) lines.push_back(addr_of(s, 64 * k + 7 * s, 3000 + round));
-      base = lines[0];
+      for (int s = 0; s < NumSlices; s++) lines.push_back(addr_of(s, 64 * k + 7 * s, 3000 + round));
+      base  = lines[0];
       limit = lines[0];
       foreach (lines[i]) begin
         if (lines[i] < base) base = lines[i];
@@ -931,21 +930,21 @@ class hyd_test_rel_maint_under_traffic extends hyd_test_flush_base;
       join_none
       env.wait_cycles(300);
       for (int i = 0; i < lines.size(); i += 2)
-        late.push_back(wr_bytes(i % NumReq, lines[i] + 16 * (i % 4), 16));
+      late.push_back(wr_bytes(i % NumReq, lines[i] + 16 * (i % 4), 16));
       env.wait_cycles($urandom_range(12, 0));
       if (scope == ScopeAddrRange) maint_start(op, scope, 0, start, base, limit);
       else maint_start(op, scope, 0, start);
       wait_maint_done();
-      tb_info($sformatf("%s under traffic: START in cycle %0d, DONE by %0d", names[round], start,
-                        tb_cycle));
+      tb_info($sformatf(
+              "%s under traffic: START in cycle %0d, DONE by %0d", names[round], start, tb_cycle));
 
       // Lines whose every write had its B before START are in memory
       checked = 0;
       foreach (late[i]) begin
-        if (late[i].t_b < 0 || late[i].t_b >= start) last_b[line_of(late[i].addr)] = 1;
+        if (late[i].t_b < 0 || late[i].t_b >= start) raced[line_of(late[i].addr)] = 1;
       end
       foreach (lines[i]) begin
-        if (last_b.exists(line_of(lines[i]))) continue;
+        if (raced.exists(line_of(lines[i]))) continue;
         checked++;
         if (!memory_matches(line_of(lines[i])))
           tb_error($sformatf("%s: line %010h not in memory at DONE", names[round], lines[i]));
@@ -957,13 +956,13 @@ class hyd_test_rel_maint_under_traffic extends hyd_test_flush_base;
       // CLEAN_INV left them invalid
       if (op == OpCleanInv) begin
         foreach (lines[i]) begin
-          if (!last_b.exists(line_of(lines[i])))
+          if (!raced.exists(line_of(lines[i])))
             reads.push_back(rd_line(i % NumReq, lines[i], 0, 1, 0));
         end
         wait_all(reads);
         foreach (reads[i])
-          if (was_hit(reads[i]))
-            tb_error($sformatf("%s: line %010h still valid at DONE", names[round], reads[i].addr));
+        if (was_hit(reads[i]))
+          tb_error($sformatf("%s: line %010h still valid at DONE", names[round], reads[i].addr));
       end
       wait_all(late);
       while (!traffic_done) env.wait_cycles(1);
@@ -999,8 +998,8 @@ class hyd_test_rel_w_after_aw extends hyd_test_base;
               if (aw_taken[p] <= bursts_written[p]) begin
                 early++;
                 if (early <= 4)
-                  tb_error($sformatf("port %0d took a W beat in cycle %0d before its AW", p,
-                                     tb_cycle - 1));
+                  tb_error($sformatf(
+                           "port %0d took a W beat in cycle %0d before its AW", p, tb_cycle - 1));
               end
               if (q.w.last) bursts_written[p]++;
             end
@@ -1013,7 +1012,7 @@ class hyd_test_rel_w_after_aw extends hyd_test_base;
   task body();
     start_w_watch();
     foreach (env.req[p]) begin
-      env.req[p].w_lead_percent = 100;
+      env.req[p].w_lead_percent   = 100;
       env.req[p].ax_valid_percent = 30;
     end
 
@@ -1027,8 +1026,8 @@ class hyd_test_rel_w_after_aw extends hyd_test_base;
     env.wait_ports_idle();
     foreach (env.req[p])
       if (aw_taken[p] != bursts_written[p])
-        tb_error($sformatf("port %0d: %0d AWs and %0d finished W bursts", p, aw_taken[p],
-                           bursts_written[p]));
+        tb_error($sformatf(
+                 "port %0d: %0d AWs and %0d finished W bursts", p, aw_taken[p], bursts_written[p]));
     tb_measure("w_before_aw", real'(early), "");
   endtask
 endclass
@@ -1103,8 +1102,8 @@ class hyd_test_rel_window_race extends hyd_test_stash_base;
     if (valid0 != 64 - valid3)
       tb_error($sformatf("%0d lines in partition 0, %0d expected", valid0, 64 - valid3));
     if (event_cycles[5].size() > valid3)
-      tb_error($sformatf("%0d pulses of event 5 for %0d window lines", event_cycles[5].size(),
-                         valid3));
+      tb_error($sformatf(
+               "%0d pulses of event 5 for %0d window lines", event_cycles[5].size(), valid3));
     if (event_cycles[5].size() == 0) tb_error("no pulse of event 5");
     random_traffic(500, 25);
     quiesce();
@@ -1129,8 +1128,8 @@ class hyd_test_rel_bankmap_drain extends hyd_test_regs_base;
     env.wait_cycles(5);
     bankmap_write(32'h9190_8e8d, 0, access_cycle, done_cycle);
     if (env.req[0].first_accept >= 0 && env.req[0].first_accept <= done_cycle)
-      tb_error($sformatf("port 0 accepted in cycle %0d, during the bank map write",
-                         env.req[0].first_accept));
+      tb_error($sformatf(
+               "port 0 accepted in cycle %0d, during the bank map write", env.req[0].first_accept));
     tb_bankmap = map_of(32'h9190_8e8d);
     expect_reg(OffBankmap, 32'h9190_8e8d, '1, "BANKMAP written during initialization:");
     wait_ready();
