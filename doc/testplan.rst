@@ -754,6 +754,8 @@ builds.
    * - Power failure replaces a running operation, and reset clears it
      - ``power_fail_flush``, ``sr2_power_fail_under_writes``,
        ``rel_power_fail_reset``
+   * - Power failure during initialization, and held high through a reset
+     - ``rel_power_fail_init``
    * - A reset under traffic, then an access in the first cycle the ports
        accept, with nothing written back of the discarded lines
      - ``reset_mid_traffic``, ``reset_mid_flush``, ``reset_during_init``,
@@ -843,6 +845,13 @@ the audit. Their status is the one in the test list.
      - A bank map write during initialization (taken), one behind CLEAN_INV
        of everything on a quiet cache (taken after DONE) and one behind
        CLEAN (refused after DONE).
+   * - ``rel_power_fail_init``
+     - pass
+     - pass
+     - ``power_fail_i`` rises 50 cycles after reset, and then stays high
+       through a reset. Each time the flush ends, later writes go to memory
+       and START is refused. A reset with the input low restores normal
+       operation.
    * - ``rel_reset_defaults``
      - pass
      - pass

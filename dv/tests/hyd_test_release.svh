@@ -1167,6 +1167,74 @@ class hyd_test_rel_bankmap_drain extends hyd_test_regs_base;
   endtask
 endclass
 
+// Power failure during initialization, and held across a reset
+class hyd_test_rel_power_fail_init extends hyd_test_flush_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  // The flush ends on the empty cache, and later writes go straight through
+  task expect_power_fail_state(string what, int unsigned round, longint rises_before);
+    hyd_axi_txn list[$];
+    longint start;
+    longint took;
+    start = tb_cycle;
+    wait_flush_rise(rises_before, start, 5000, took);
+    if (env.ctrl.flush_done !== 1'b1) tb_error($sformatf("flush_done_o low %s", what));
+    expect_reg(OffMaintStatus, 32'hc, 32'hf, {"MAINT_STATUS ", what, ":"});
+    wait_ready();
+    pm.write_through_all = 1;
+    for (int k = 0; k < 2 * NumReq; k++) begin
+      list.push_back(wr_line(k % NumReq, addr_of(k % NumSlices, 700 + k, 80 + round)));
+      list.push_back(wr_bytes((k + 1) % NumReq, addr_of(k % NumSlices, 740 + k, 80 + round) + 8, 16
+                     ));
+    end
+    wait_all(list);
+    quiesce();
+    foreach (list[i])
+      if (!memory_matches(line_of(list[i].addr)))
+        tb_error($sformatf("write to %010h %s not in memory", list[i].addr, what));
+    check_caps(what, 1, 1);
+    maint_start(OpClean, ScopeAllLines, 0, start, 0, 0, 1);
+  endtask
+
+  task body();
+    hyd_axi_txn list[$];
+    longint rises;
+
+    // Rises 50 cycles into initialization
+    start_monitors();
+    env.wait_cycles(50);
+    rises = flush_rises;
+    @(negedge env.ctrl.clk_i);
+    #(0.3);
+    env.ctrl.power_fail = 1'b1;
+    expect_power_fail_state("after a power failure during initialization", 0, rises);
+
+    // Held high through a reset
+    rises = flush_rises;
+    env.reset(10);
+    pm.reset();
+    expect_power_fail_state("with power_fail_i high through reset", 1, rises);
+
+    // Low again through the next reset: normal operation
+    env.ctrl.power_fail = 1'b0;
+    env.reset(10);
+    pm.reset();
+    wait_ready();
+    if (env.ctrl.flush_done !== 1'b0) tb_error("flush_done_o high after a reset with power back");
+    expect_reg(OffMaintStatus, 0, '1, "MAINT_STATUS after a reset with power back:");
+    for (int k = 0; k < 2 * NumReq; k++)
+      list.push_back(wr_line(k % NumReq, addr_of(k % NumSlices, 780 + k, 90)));
+    wait_all(list);
+    quiesce();
+    check_caps("writes with power back", 1, 1);
+    maint(OpFlushAll);
+    random_traffic(600, 25);
+    finish_checks();
+  endtask
+endclass
+
 function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_driver_calls driver_calls;
   hyd_test_rel_cap_allowed_ways cap_allowed_ways;
@@ -1183,6 +1251,7 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_w_after_aw w_after_aw;
   hyd_test_rel_window_race window_race;
   hyd_test_rel_bankmap_drain bankmap_drain;
+  hyd_test_rel_power_fail_init power_fail_init;
   case (name)
     "rel_driver_calls": begin
       driver_calls = new(env);
@@ -1235,6 +1304,10 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
     "rel_bankmap_drain": begin
       bankmap_drain = new(env);
       return bankmap_drain;
+    end
+    "rel_power_fail_init": begin
+      power_fail_init = new(env);
+      return power_fail_init;
     end
     "rel_apb_first_cycle": begin
       apb_first_cycle = new(env);
