@@ -759,7 +759,10 @@ builds.
    * - A reset under traffic, then an access in the first cycle the ports
        accept, with nothing written back of the discarded lines
      - ``reset_mid_traffic``, ``reset_mid_flush``, ``reset_during_init``,
-       ``reset_reads_queued``, ``rel_power_fail_reset``
+       ``reset_reads_queued``, ``rel_power_fail_reset``, ``rel_soak_reset``
+   * - Partitions, windows, tagged traffic and maintenance together, with
+       the caps and the flat model checked throughout
+     - ``rel_soak``, ``rel_soak_reset``
    * - The performance targets
      - ``idle_hit_latency``, ``load_80`` (known), ``window_ack_latency``,
        ``cq_hit_rate_short``, ``flush_target`` (array build only)
@@ -852,6 +855,21 @@ the audit. Their status is the one in the test list.
        through a reset. Each time the flush ends, later writes go to memory
        and START is refused. A reset with the input low restores normal
        operation.
+   * - ``rel_soak``
+     - pass
+     - pass
+     - Four rounds of random way masks, stash masks, caps, watermarks,
+       stash limits and windows over the hot pages, tagged traffic with one
+       random operation inside it, and FLUSH_ALL every second round. Seeds 2
+       to 4 (array) and 12 to 14 (edge) also pass.
+   * - ``rel_soak_reset``
+     - pass
+     - pass
+     - Three rounds of the same set-up and traffic with CLEAN or CLEAN_INV
+       started, cut by a reset. A tagged read and an untagged write are
+       offered in the first cycle the ports accept, and every counter and
+       register is back at its reset value. Seeds 2 and 3 (array) and 12
+       (edge) also pass.
    * - ``rel_reset_defaults``
      - pass
      - pass

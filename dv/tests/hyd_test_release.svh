@@ -1235,6 +1235,176 @@ class hyd_test_rel_power_fail_init extends hyd_test_flush_base;
   endtask
 endclass
 
+// Constrained-random mix of partitions, windows, tagged traffic, maintenance and flushes
+class hyd_test_rel_soak extends hyd_test_flush_base;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  function int unsigned random_cap();
+    case ($urandom_range(
+        4, 0
+    ))
+      0: return 0;
+      1: return 1 << SliceShift;
+      2: return 8 << SliceShift;
+      3: return 64 << SliceShift;
+      default: return CacheLines;
+    endcase
+  endfunction
+
+  task configure(ref bit [ReqUserWidth-1:0] users[$]);
+    users.delete();
+    users.push_back(6'h00);
+    users.push_back(6'h20);
+    for (int p = 1; p <= 5; p++) begin
+      bit [15:0] ways;
+      bit [15:0] stash;
+      int unsigned cap;
+      int unsigned high_wm;
+      ways = 16'($urandom);
+      if (ways == 0) ways = 16'h1 << p;
+      stash = ways & 16'($urandom) & 16'($urandom);
+      cap = random_cap();
+      high_wm = chance(50) ? cap / 2 : MaxLineLimit;
+      set_part(p, ways, stash, cap, high_wm, chance(50) ? CacheLines : (4 << SliceShift));
+      users.push_back(part_user(p));
+      users.push_back(part_user(p, 1));
+    end
+
+    // Windows over pages of the hot region, so traffic meets them
+    for (int n = 0; n < 3; n++) begin
+      addr_t base;
+      base = fp.hot_base + addr_t'($urandom_range(15, 0)) * 40'h1000;
+      set_window(n, base, $urandom_range(12, 9), $urandom_range(5, 1), $urandom_range(31, 0));
+    end
+  endtask
+
+  task body();
+    bit [ReqUserWidth-1:0] users[$];
+    wait_ready();
+    start_monitors();
+    for (int round = 0; round < 4; round++) begin
+      longint start;
+      longint took;
+      int unsigned op;
+      int unsigned scope;
+      int unsigned part;
+      addr_t base;
+      env.set_latency($urandom_range(80, 20), $urandom_range(40, 0));
+      env.set_backpressure($urandom_range(100, 70), $urandom_range(100, 70));
+      maint(OpClean);
+      quiesce();
+      configure(users);
+      tb_info($sformatf("round %0d configured", round));
+
+      // Traffic, with one operation started somewhere inside it
+      op = $urandom_range(2, 0);
+      scope = $urandom_range(2, 0);
+      part = $urandom_range(5, 0);
+      base = fp.hot_base + addr_t'($urandom_range(15, 0)) * 40'h1000;
+      fork
+        tagged_traffic(2500, 35, users);
+        begin
+          env.wait_cycles($urandom_range(2000, 100));
+          if (op == OpFlushAll) begin
+            flush_and_wait(start, took, 40000);
+          end else if (scope == ScopeAddrRange) begin
+            maint_start(op, scope, part, start, base, base + 40'h1fc0);
+          end else begin
+            maint_start(op, scope, part, start);
+          end
+          wait_maint_done(60000);
+          tb_info($sformatf("round %0d: operation %0d scope %0d done", round, op, scope));
+        end
+      join
+      quiesce();
+      check_caps($sformatf("round %0d", round));
+      if (round % 2 == 1) begin
+        flush_and_wait(start, took, 40000);
+        wait_maint_done();
+      end
+    end
+    finish_checks();
+  endtask
+endclass
+
+// The soak's configuration and traffic cut by a reset, with an access in the first cycle after
+class hyd_test_rel_soak_reset extends hyd_test_rel_soak;
+  bit traffic_on;
+
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    bit [ReqUserWidth-1:0] users[$];
+    for (int round = 0; round < 3; round++) begin
+      hyd_axi_txn first_rd[NumReq];
+      hyd_axi_txn first_wr[NumReq];
+      longint start;
+      wait_ready();
+      start_monitors();
+      env.set_latency($urandom_range(80, 20), $urandom_range(40, 0));
+      env.set_backpressure($urandom_range(100, 70), $urandom_range(100, 70));
+      configure(users);
+      traffic_on = 1;
+      fork
+        while (traffic_on) tagged_traffic(1, 35, users);
+        begin
+          env.wait_cycles($urandom_range(1000, 100));
+          if (traffic_on) maint_start($urandom_range(1, 0), ScopeAllLines, 0, start);
+        end
+      join_none
+      env.wait_cycles($urandom_range(1400, 200));
+
+      // Traffic stops in the cycle that reset is asserted
+      traffic_on = 0;
+      tb_info($sformatf("round %0d: reset with %0d transfers open", round, env.open_count()));
+      fork
+        env.reset(8);
+      join_none
+      env.wait_cycles(2);
+      pm.reset();
+      tb_bankmap = '0;
+      for (int p = 0; p < NumReq; p++) begin
+        first_rd[p] = new();
+        first_rd[p].make_line(0, fp.hot_base + 40'h40 * p);
+        first_rd[p].user = part_user(1 + p);
+        env.req[p].push_front(first_rd[p]);
+        first_wr[p] = new();
+        first_wr[p].make_line(1, fp.hot_base + 40'h800 + 40'h40 * p);
+        env.req[p].push_front(first_wr[p]);
+      end
+      while (env.ctrl.rst_n !== 1'b1) env.wait_cycles(1);
+      for (int p = 0; p < NumReq; p++) begin
+        env.wait_txn(first_rd[p]);
+        env.wait_txn(first_wr[p]);
+        if (first_rd[p].t_ax != env.req[p].first_accept ||
+            first_wr[p].t_ax != env.req[p].first_accept)
+          tb_error($sformatf(
+                   "port %0d: first read in cycle %0d, first write in %0d, port accepted from %0d",
+                   p,
+                   first_rd[p].t_ax,
+                   first_wr[p].t_ax,
+                   env.req[p].first_accept
+                   ));
+        pm.access(p, first_wr[p].addr, 0, 1);
+      end
+      quiesce();
+
+      // Everything is back at its reset value; the tagged reads were uncached
+      expect_reg(OffMaintStatus, 0, '1, "MAINT_STATUS after reset:");
+      for (int p = 1; p <= 5; p++) begin
+        expect_reg(OffPartWays + PartStride * p, 0, '1, "PART_WAYS after reset:");
+        expect_reg(OffCqwinCtrl + WinStride * (p % 3), 32'h600, '1, "CQWIN_CTRL after reset:");
+      end
+      check_caps($sformatf("after reset %0d", round), 1, 16);
+    end
+    finish_checks();
+  endtask
+endclass
+
 function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_driver_calls driver_calls;
   hyd_test_rel_cap_allowed_ways cap_allowed_ways;
@@ -1252,6 +1422,8 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
   hyd_test_rel_window_race window_race;
   hyd_test_rel_bankmap_drain bankmap_drain;
   hyd_test_rel_power_fail_init power_fail_init;
+  hyd_test_rel_soak soak;
+  hyd_test_rel_soak_reset soak_reset;
   case (name)
     "rel_driver_calls": begin
       driver_calls = new(env);
@@ -1308,6 +1480,14 @@ function automatic hyd_test_base create_release_test(string name, hyd_env env);
     "rel_power_fail_init": begin
       power_fail_init = new(env);
       return power_fail_init;
+    end
+    "rel_soak": begin
+      soak = new(env);
+      return soak;
+    end
+    "rel_soak_reset": begin
+      soak_reset = new(env);
+      return soak_reset;
     end
     "rel_apb_first_cycle": begin
       apb_first_cycle = new(env);
