@@ -889,8 +889,10 @@ the audit. Their status is the one in the test list.
 
 Some rules have no test yet. The example of a cap share of one, where a
 write miss evicts its partition's only dirty line and both lines go to
-memory, contradicts the rule that a write-through miss is not installed
-when every allowed way holds a dirty line, so we test only what both
-readings share (no count passes its cap, and the data is right). No test
+memory, cannot happen under the rule that a write-through miss is not
+installed when every allowed way holds a dirty line, unless the victim leaves
+before the line is installed. The specification does not say when it leaves,
+so we test only what both readings share (no count passes its cap, and the
+data is right). No test
 lets an injected error land on traffic, and the saturation of ERR_COUNT and
 of the counters is not reached.
