@@ -564,11 +564,12 @@ and the two banks of a slice never both take the last line of a share in the
 same cycle. Two writes therefore never pass the cap together, and no
 partition's dirty count can exceed its cap.
 
-A miss is compared before its victim leaves. When the count is at the share
-and the victim is a dirty line of the same partition, the new line is written
-through even though the eviction frees a line of the share. With a share of
-one, for example, a write miss that evicts the partition's only dirty line in
-the slice sends both lines to memory and leaves no dirty line behind.
+A miss is compared before its victim is chosen. When the count is at the
+share, the miss is written through and placed only in an invalid or clean
+way, as above, so it never evicts a dirty line to make room for itself. With a
+share of one, for example, a write miss of a partition that already holds its
+one dirty line in the slice sends its bytes to memory, and the dirty line
+stays where it is.
 
 Background cleaning starts when the owner's dirty count in a slice reaches its
 share of PART_HIGH_WM. The slice then writes the partition's dirty lines to
