@@ -476,7 +476,9 @@ counts. A rejected cap is replaced by the old one, so no count ever passes
 either cap.
 
 The APB port works from the first cycle after reset, during initialization
-too. Reset values let partition 0 use every way with no dirty cap, so the
+too. An access whose setup cycle comes while the release of ``rst_ni`` still
+passes the two-flop reset synchronizer is answered as well, with up to two
+more wait states. Reset values let partition 0 use every way with no dirty cap, so the
 cache works before firmware programs it. The register map follows, and the
 sections below describe what the registers do.
 

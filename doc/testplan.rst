@@ -743,7 +743,7 @@ builds.
      - ``rel_apb_rules``
    * - The register port works from the first cycle after reset and
        during initialization
-     - ``rel_apb_first_cycle`` (known), ``rel_apb_rules``, ``regs_access``
+     - ``rel_apb_first_cycle``, ``rel_apb_rules``, ``regs_access``
    * - Reset values, PSTRB and the PSLVERR rules, including MAINT_CMD and
        the range registers while busy and FLUSH_ALL ignoring its scope
      - ``regs_access``, ``maint_scopes``, ``window_rules``, ``cap_reject``,
@@ -881,18 +881,13 @@ the audit. Their status is the one in the test list.
      - Access timing during initialization and after it, a refused bank
        map position, and maintenance registers written while CLEAN runs.
    * - ``rel_apb_first_cycle``
-     - known
-     - known
+     - pass
+     - pass
      - A register read whose setup phase is sampled 2, 3, 4 and 5 rising
-       edges after ``rst_ni`` rises. The read sampled on the second edge is
-       never answered.
+       edges after ``rst_ni`` rises. Every read is answered with the ID, and
+       one whose setup cycle falls while the reset release passes the
+       synchronizer takes at most two more wait states.
 
-Some rules have no test yet. The example of a cap share of one, where a
-write miss evicts its partition's only dirty line and both lines go to
-memory, cannot happen under the rule that a write-through miss is not
-installed when every allowed way holds a dirty line, unless the victim leaves
-before the line is installed. The specification does not say when it leaves,
-so we test only what both readings share (no count passes its cap, and the
-data is right). No test
+Some rules have no test yet. No test
 lets an injected error land on traffic, and the saturation of ERR_COUNT and
 of the counters is not reached.

@@ -441,8 +441,11 @@ class hyd_test_rel_apb_rules extends hyd_test_regs_base;
     super.new(e);
   endfunction
 
+  // An access whose setup cycle falls while the reset release passes the
+  // synchronizer may take up to extra_waits more wait states
   task timed(bit write, bit [11:0] addr, bit [31:0] wdata, bit expect_err, string what,
-             output bit [31:0] rdata, input int unsigned limit = 200000);
+             output bit [31:0] rdata, input int unsigned limit = 200000,
+             input int unsigned extra_waits = 0);
     bit err;
     longint access_cycle;
     longint done_cycle;
@@ -450,11 +453,12 @@ class hyd_test_rel_apb_rules extends hyd_test_regs_base;
     if (done_cycle < 0) return;
     if (err !== expect_err)
       tb_error($sformatf("%s: PSLVERR %0d, expected %0d", what, err, expect_err));
-    if (done_cycle - access_cycle != 2)
+    if (done_cycle - access_cycle < 2 || done_cycle - access_cycle > 2 + extra_waits)
       tb_error($sformatf(
-               "%s: PREADY in cycle %0d of the access phase, the third expected",
+               "%s: PREADY in cycle %0d of the access phase, the third expected%s",
                what,
-               done_cycle - access_cycle + 1
+               done_cycle - access_cycle + 1,
+               extra_waits > 0 ? $sformatf(" (or up to %0d later)", extra_waits) : ""
                ));
   endtask
 
@@ -544,6 +548,8 @@ endclass
 
 // Register accesses whose setup phase falls in each of the first cycles after reset
 class hyd_test_rel_apb_first_cycle extends hyd_test_rel_apb_rules;
+  localparam int unsigned ResetSyncCycles = 2;
+
   function new(hyd_env e);
     super.new(e);
   endfunction
@@ -555,7 +561,8 @@ class hyd_test_rel_apb_first_cycle extends hyd_test_rel_apb_rules;
       if (delay > 0) env.reset(8);
       env.wait_cycles(delay);
       errors_before = tb_errors;
-      timed(0, OffId, 0, 0, $sformatf("ID read %0d cycles after reset", delay + 1), data, 200);
+      timed(0, OffId, 0, 0, $sformatf("ID read %0d cycles after reset", delay + 1), data, 200,
+            delay < ResetSyncCycles ? ResetSyncCycles - delay : 0);
       if (tb_errors == errors_before && data != 32'h4859_444c)
         tb_error($sformatf("ID reads %08h %0d cycles after reset", data, delay + 1));
       tb_info($sformatf(
