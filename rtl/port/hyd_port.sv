@@ -69,6 +69,7 @@ module hyd_port #(
   logic ar_ready;
   logic rob_free_valid;
   logic [RobIdxBits-1:0] rob_free_idx;
+  logic [1:0] rob_release_count;
   logic rob_alloc;
   logic [ReqIdWidth-1:0] rob_alloc_id;
   logic [LineOffsetWidth-1:0] rob_alloc_offset;
@@ -110,6 +111,7 @@ module hyd_port #(
       .default_part_i(reg_cfg_i.default_part[PortId]),
       .rob_free_valid_i(rob_free_valid),
       .rob_free_idx_i(rob_free_idx),
+      .rob_release_count_i(rob_release_count),
       .rob_alloc_o(rob_alloc),
       .rob_alloc_id_o(rob_alloc_id),
       .rob_alloc_offset_o(rob_alloc_offset),
@@ -140,6 +142,7 @@ module hyd_port #(
       .rst_ni(rst_ni),
       .free_valid_o(rob_free_valid),
       .free_idx_o(rob_free_idx),
+      .release_count_o(rob_release_count),
       .alloc_i(rob_alloc),
       .alloc_id_i(rob_alloc_id),
       .alloc_offset_i(rob_alloc_offset),

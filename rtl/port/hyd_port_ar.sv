@@ -1,7 +1,9 @@
 // Read address stage and read line splitter
 //
-// An accepted AR waits in a two-entry queue, or goes straight to the splitter
-// when that is free. Each cycle the splitter cuts the next line piece off the
+// An AR is accepted only while the reorder buffer has an entry that no earlier
+// AR has claimed, and it claims an entry for every line piece it will need. It
+// then waits in a two-entry queue, or goes straight to the splitter when that
+// is free. Each cycle the splitter cuts the next line piece off the
 // burst, takes a reorder-buffer entry for it and registers the hashed line
 // request with its window attributes in the slot of its slice and bank, unless
 // the piece parks behind an older same-ID read of its line. The oldest slot
@@ -24,6 +26,7 @@ module hyd_port_ar #(
     input logic [hyd_pkg::PartIdWidth-1:0] default_part_i,
     input logic rob_free_valid_i,
     input logic [$clog2(Cfg.RobEntries)-1:0] rob_free_idx_i,
+    input logic [1:0] rob_release_count_i,
     output logic rob_alloc_o,
     output logic [hyd_pkg::ReqIdWidth-1:0] rob_alloc_id_o,
     output logic [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_offset_o,
@@ -59,6 +62,9 @@ module hyd_port_ar #(
   localparam int unsigned SlotBits = $clog2(NumSlots);
   localparam int unsigned ArQueueDepth = 2;
   localparam int unsigned RobIdxBits = $clog2(Cfg.RobEntries);
+  localparam int unsigned PieceCountWidth = 8;
+  localparam int unsigned RoomWidth = PieceCountWidth + 2;
+  localparam int unsigned BurstBytesWidth = 14;
 
   typedef struct packed {
     logic [ReqIdWidth-1:0] id;
@@ -98,10 +104,10 @@ module hyd_port_ar #(
 
   // AR queue
   //
-  // ARREADY is the queue's free slot and accept_i, both flops, so it never
-  // waits on the hash, the request slots or the credits. An AR that finds the
-  // queue empty and the splitter taking goes straight in, which keeps the
-  // two-cycle path from AR to line request.
+  // ARREADY is the queue's free slot, the room flag and accept_i, all flops, so
+  // it never waits on the hash, the request slots, the credits or R. An AR that
+  // finds the queue empty and the splitter taking goes straight in, which keeps
+  // the two-cycle path from AR to line request.
   ar_entry_t ar_in;
   ar_entry_t ar_head;
   ar_entry_t ar_next;
@@ -123,7 +129,9 @@ module hyd_port_ar #(
     ar_in.age = age_i;
   end
 
-  assign ar_ready_o = accept_i && !ar_queue_full;
+  logic room_ok_q;
+
+  assign ar_ready_o = accept_i && !ar_queue_full && room_ok_q;
   assign ar_handshake = ar_valid_i && ar_ready_o;
   assign split_take = !split_valid_q || (emit && last_piece);
   assign ar_bypass = split_take && ar_queue_empty;
@@ -146,6 +154,55 @@ module hyd_port_ar #(
       .empty_o(ar_queue_empty),
       .count_o()
   );
+
+  // Line pieces of the AR in the handshake
+  logic [LineOffsetWidth-1:0] ar_size_mask;
+  logic [LineOffsetWidth-1:0] ar_offset;
+  logic [BurstBytesWidth-1:0] ar_bytes;
+  logic [BurstBytesWidth-1:0] ar_span;
+  logic [PieceCountWidth-1:0] ar_pieces;
+
+  assign ar_size_mask = LineOffsetWidth'((7'd1 << ar_i.size) - 7'd1);
+  assign ar_offset = ar_i.addr[LineOffsetWidth-1:0] & ~ar_size_mask;
+  assign ar_bytes = BurstBytesWidth'({1'b0, ar_i.len} + 9'd1) << ar_i.size;
+  assign ar_span = BurstBytesWidth'(ar_offset) + ar_bytes + BurstBytesWidth'(LineBytes - 1);
+
+  always_comb begin
+    if (ar_i.burst == BurstFixed || (ar_i.burst == BurstWrap &&
+        ar_bytes <= BurstBytesWidth'(LineBytes))) begin
+      ar_pieces = PieceCountWidth'(1);
+    end else if (ar_i.burst == BurstWrap) begin
+      ar_pieces = PieceCountWidth'(ar_bytes >> LineOffsetWidth) + PieceCountWidth'(ar_offset != '0);
+    end else begin
+      ar_pieces = PieceCountWidth'(ar_span >> LineOffsetWidth);
+    end
+  end
+
+  // Reorder-buffer room
+  //
+  // room_q is the number of free entries less the pieces that accepted ARs
+  // still have to take, so an allocation changes neither side. A burst longer
+  // than the room is accepted while one entry is unclaimed and drives the count
+  // negative, and ARREADY stays low until frees have covered all its pieces.
+  logic signed [RoomWidth-1:0] room_q;
+  logic signed [RoomWidth-1:0] room_next;
+
+  always_comb begin
+    room_next = room_q + RoomWidth'(rob_release_count_i);
+    if (ar_handshake) begin
+      room_next = room_next - RoomWidth'(ar_pieces);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= RoomWidth'(Cfg.RobEntries);
+      room_ok_q <= 1'b1;
+    end else begin
+      room_q <= room_next;
+      room_ok_q <= room_next > 0;
+    end
+  end
 
   // Burst decode as the splitter loads
   logic [ContainerWidth-1:0] container;
@@ -392,6 +449,31 @@ module hyd_port_ar #(
   assert property (ar_handshake && ar_i.burst == BurstWrap |->
       ar_i.len inside {8'd1, 8'd3, 8'd7, 8'd15})
   else $error("hyd_port_ar: WRAP length not 2, 4, 8 or 16");
+
+  // Claimed pieces: every AR takes exactly the entries it claimed, and the
+  // first piece of an accepted AR finds a free entry
+  int signed owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= 0;
+    end else begin
+      owed_q <= owed_q + (ar_handshake ? int'(ar_pieces) : 0) - (emit ? 1 : 0);
+    end
+  end
+
+  assert property (owed_q >= 0)
+  else $error("hyd_port_ar: more pieces split than claimed");
+  assert property (split_valid_q |-> owed_q > 0)
+  else $error("hyd_port_ar: splitting a piece nobody claimed");
+  assert property (ar_queue_empty && !split_valid_q |-> owed_q == 0)
+  else $error("hyd_port_ar: claimed pieces left after the splitter drained");
+  assert property (split_valid_q && first_piece_q |-> rob_free_valid_i)
+  else $error("hyd_port_ar: first piece of an accepted AR waits for a reorder entry");
+  assert property (room_ok_q == (room_q > 0))
+  else $error("hyd_port_ar: room flag out of step");
+  assert property (room_q <= $signed(RoomWidth'(Cfg.RobEntries)))
+  else $error("hyd_port_ar: more room than reorder entries");
 
   // Queued ARs wait only behind a busy splitter
   assert property (!ar_queue_empty |-> split_valid_q)

@@ -14,6 +14,7 @@ module hyd_port_rob #(
     input logic rst_ni,
     output logic free_valid_o,
     output logic [$clog2(Cfg.RobEntries)-1:0] free_idx_o,
+    output logic [1:0] release_count_o,
     input logic alloc_i,
     input logic [hyd_pkg::ReqIdWidth-1:0] alloc_id_i,
     input logic [hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
@@ -421,6 +422,18 @@ module hyd_port_rob #(
     end
   end
 
+  // Entries freed this cycle, at most one by a closing beat and one by a finish.
+  // The AR stage adds these to its room count, so they are formed from the two
+  // events rather than from a count over every entry.
+  logic release_by_beat;
+  logic release_by_finish;
+
+  assign release_by_beat = rd_beat_valid_i && valid_q[beat_entry] && streamed_q[beat_entry] &&
+      arrived_q[beat_entry][!rd_beat_i.beat];
+  assign release_by_finish = finish && (arrived_q[cur_entry][!cur_half] ||
+      (rd_beat_valid_i && (beat_entry == cur_entry) && (rd_beat_i.beat == !cur_half)));
+  assign release_count_o = 2'(release_by_beat) + 2'(release_by_finish);
+
   // Entry updates
   logic pred_drains;
 
@@ -526,6 +539,10 @@ module hyd_port_rob #(
   else $error("hyd_port_rob: last flag does not close the line");
   assert property ($onehot0(tail_match))
   else $error("hyd_port_rob: two tails for one ARID");
+
+  // Freed entries as the AR stage counts them
+  assert property (release_count_o == 2'($countones(release_entry)))
+  else $error("hyd_port_rob: release count differs from the entries freed");
 
   // The engine starts the oldest ready entry
   assert property ($onehot0(oldest_ready))

@@ -607,6 +607,7 @@ package port_tb_pkg;
     // Reorder-buffer occupancy as the testbench counts it
     int read_pieces_open;
     int read_pieces_peak;
+    int read_pieces_claimed;
 
     // Knobs
     int r_ready_percent, b_ready_percent;
@@ -836,6 +837,11 @@ package port_tb_pkg;
       if (req.ar_valid && rsp.ar_ready) begin
         port_burst burst;
         burst = ar_queue.pop_front();
+        // An AR is taken only with an entry free of every earlier AR's pieces.
+        // Up to five pieces sit in the R queue and its RAM read, out of their entries.
+        if (read_pieces_claimed >= Cfg.RobEntries + 5)
+          fail($sformatf("AR taken with %0d read pieces open", read_pieces_claimed));
+        read_pieces_claimed += burst.piece_line.size();
         burst.addr_done = 1;
         burst.addr_cycle = cycle;
         r_queue[burst.id].push_back(burst);
@@ -922,8 +928,10 @@ package port_tb_pkg;
       // Piece closed on R
       if (beat == burst.beats() - 1 ||
           burst.beat_addr[beat+1][AddrWidth-1:LineOffsetWidth] !=
-          burst.beat_addr[beat][AddrWidth-1:LineOffsetWidth])
+          burst.beat_addr[beat][AddrWidth-1:LineOffsetWidth]) begin
         read_pieces_open--;
+        read_pieces_claimed--;
+      end
 
       burst.beats_done++;
       if (burst.beats_done == burst.beats()) begin
@@ -1095,6 +1103,7 @@ package port_tb_pkg;
       w_bursts_started = 0;
       accepted_open = 0;
       read_pieces_open = 0;
+      read_pieces_claimed = 0;
       last_r_valid = 0;
       slices.reset();
       idle_inputs();
@@ -1393,6 +1402,81 @@ package port_tb_pkg;
       run_cycles(4);
     endtask
 
+    // With R stopped the reorder buffer fills and ARREADY falls, but no read it
+    // has taken waits for an entry: each sends its first line request two
+    // cycles after its AR. A 16-line burst taken with four entries left keeps
+    // ARREADY low until its last piece has an entry.
+    task check_full_rob_accept();
+      localparam int Reads = Cfg.RobEntries + 8;
+      localparam int LongAt = Cfg.RobEntries - 2;
+      port_burst reads[$];
+      int stalled;
+      int claimed;
+      int waited;
+      bit all_done;
+      r_ready_percent = 0;
+      ar_percent = 100;
+      for (int n = 0; n < Reads; n++) begin
+        port_burst burst;
+        if (n == LongAt) begin
+          burst = new(0);
+          burst.burst = BurstIncr;
+          burst.size = 3'd5;
+          burst.len = 8'd31;
+          burst.addr = RegionBase + addr_t'(32'h3_a000);
+          burst.id = 8'h5a;
+          burst.user = '0;
+          burst.plan();
+        end else begin
+          burst = make_line_read(addr_t'(32'h3_4000) + addr_t'(n * 32'h40), 8'(n % 16));
+        end
+        if (conflicts(burst)) continue;
+        add_burst(burst);
+        reads.push_back(burst);
+      end
+
+      // Fill until ARREADY has stayed low for a while
+      stalled = 0;
+      waited  = 0;
+      while (stalled < 60 && waited < 2000) begin
+        step();
+        waited++;
+        if (vif.axi_req.ar_valid && !vif.axi_rsp.ar_ready) stalled++;
+        else stalled = 0;
+      end
+      claimed = 0;
+      foreach (reads[i]) if (reads[i].addr_done) claimed += reads[i].piece_line.size();
+      if (stalled < 60) fail("ARREADY did not fall with R stopped");
+      if (claimed < Cfg.RobEntries)
+        fail($sformatf(
+             "ARREADY fell with %0d read pieces taken, fewer than the %0d entries",
+             claimed,
+             Cfg.RobEntries
+             ));
+
+      // Open R and let everything finish
+      r_ready_percent = 100;
+      waited = 0;
+      all_done = 0;
+      while (!all_done && waited < 3000) begin
+        step();
+        waited++;
+        all_done = 1;
+        foreach (reads[i]) if (!reads[i].complete) all_done = 0;
+      end
+      if (!all_done) fail("reads taken after the reorder buffer filled did not finish");
+      foreach (reads[i])
+        if (reads[i].req_cycle != reads[i].addr_cycle + 2)
+          fail($sformatf(
+               "%s: AR in cycle %0d, first line request in cycle %0d",
+               reads[i].describe(),
+               reads[i].addr_cycle,
+               reads[i].req_cycle
+               ));
+      ar_percent = 50;
+      run_cycles(4);
+    endtask
+
     // WRAP at every size, length and start offset, writes first and then reads
     task sweep_wrap(bit write);
       int count;
@@ -1463,6 +1547,8 @@ package port_tb_pkg;
       check_parking();
       drain(500);
       check_oldest_first_r();
+      drain(500);
+      check_full_rob_accept();
       drain(500);
 
       // Fast slices, no backpressure
