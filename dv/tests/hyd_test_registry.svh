@@ -1,5 +1,7 @@
 // Test names as given by +TEST=
 
+`include "hyd_test_port_ready.svh"
+
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
   hyd_test_idle_hit_latency idle_hit;
@@ -15,6 +17,7 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_reset_first_access first_access;
   hyd_test_sr3_fill_error_partial_entry sr3;
   hyd_test_dr09_poison dr09;
+  hyd_test_port_ready port_ready;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -71,6 +74,10 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "dr09_poison": begin
       dr09 = new(env);
       return dr09;
+    end
+    "port_ready": begin
+      port_ready = new(env);
+      return port_ready;
     end
     default: return create_part_test(name, env);
   endcase
