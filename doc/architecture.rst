@@ -322,10 +322,51 @@ splitter cuts the next line piece off the burst, takes a free reorder entry
 for it, hashes the line, matches the windows and writes the request into one
 of eight slots (four in the edge build), one per slice bank. The oldest slot
 whose bank has a read credit is offered to the port output, so a piece waiting
-for a full request buffer holds up only later pieces to that same buffer. Accepted
-ARs wait in a two-entry queue, so ARREADY comes from the queue's count alone.
-An AR that finds the queue empty and the splitter free goes straight into the
-splitter, which keeps the idle path at two cycles.
+for a full request buffer holds up only later pieces to that same buffer.
+Accepted ARs wait in a two-entry queue. An AR that finds the queue empty and
+the splitter free goes straight into the splitter, which keeps the idle path
+at two cycles.
+
+ARREADY also waits for reorder-buffer room, so that an accepted read never
+waits in the port for an entry. The AR stage keeps a room count, the free
+reorder entries less the line pieces that accepted ARs have yet to split. At
+the handshake it works out the burst's pieces from the address, length, size
+and burst type and subtracts them:
+
+* FIXED, and WRAP within one line: one piece.
+* WRAP over several lines: the lines of the wrap container, plus one when the
+  burst starts in mid-line.
+* INCR: the lines from the first beat's aligned address to the end of the
+  burst.
+
+Every entry that the reorder buffer frees adds one. A split piece takes a
+free entry and uses up one claimed piece, so it leaves the count as it is.
+ARREADY needs a count of at least one, which means every earlier AR's pieces
+are covered and one entry is left for the new AR's first piece. The splitter
+therefore never stalls on the first piece of a burst, and the AR stage
+asserts this.
+
+A burst longer than the room (up to 129 pieces for 256 beats of 32 bytes,
+more than the 64 entries) is accepted once a single entry is unclaimed. It
+drives the count negative, its later pieces take entries as they free, and
+the next AR waits in front of the handshake until the count is positive
+again. We don't wait for room for the whole burst, because ARREADY can't see
+the burst length without a path from the AR inputs to ARREADY, and keeping a
+long burst's worth of entries in reserve for every AR would leave entries
+idle under ordinary one-line traffic. The rule can't starve a long burst,
+because it is accepted with one free entry and takes every entry that frees
+after that, and no AR waits longer than it takes R to drain the pieces ahead
+of it. The hit-wait bound ends at the first R beat, which comes from the
+first piece, so the later pieces of a long burst that wait for entries do not
+count against it.
+
+The count is a signed 10-bit register, and the room flag that drives
+ARREADY is registered beside it. The reorder buffer reports up to two freed
+entries per cycle, one closed by an arriving beat and one by a piece that
+finishes on R, each from a few gates, so the update is one add and one
+subtract. ARREADY is the AND of three flops (accept, the AR queue's free
+slot and the room flag), and no path runs from RREADY or the slices to
+ARREADY within the cycle.
 
 Each AR and AW is stamped with the port's age count in its handshake cycle,
 and every line request of the burst carries the stamp. The count is 16 bits
@@ -1150,11 +1191,30 @@ bank sees about 0.4 first lookups, 0.11 fill passes (32 MSHRs over a
 150-cycle memory, shared by two banks), 0.11 repeated lookups and at most
 0.25 walker slots per cycle.
 
-The target is not met yet. With the wait queue and the reservations in place,
-``make test-run-load_80.1.known BUILD=array`` measured a worst hit wait of 56
-cycles in the mixed phase and 97 cycles in the miss-heavy phase, against the
-specification's 40 (57 and 91 on the edge build). The test prints the stages
-of its ten worst hits, and they split by phase:
+The target is not met yet. With the wait queue, the reservations and
+ARREADY gated on reorder-buffer room in place, ``load_80`` measured these
+worst hit waits against the specification's 40 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Mixed phase
+     - Miss-heavy phase
+     - Make target
+   * - array
+     - 56 cycles
+     - 78 cycles
+     - ``make test-run-load_80.1.known BUILD=array``
+   * - edge
+     - 57 cycles
+     - 84 cycles
+     - ``make test-run-load_80.1.known BUILD=edge``
+
+With ARREADY taken from the AR queue alone, the same runs measured 97 cycles
+in the miss-heavy phase (91 on the edge build) and the same mixed-phase
+figures. The test prints the stages of its ten worst hits, and they split by
+phase:
 
 * In the mixed phase the port, crossbar, issue and pipeline take 8 to 15
   cycles, as when idle. The rest is queueing on the way back, 8 to 25 cycles
@@ -1163,23 +1223,24 @@ of its ten worst hits, and they split by phase:
   together when a miss returns (about a third of the R wait) and the miss
   lines themselves (about a tenth). Each port's return link carries about
   0.77 beats per cycle.
-* In the miss-heavy phase the worst hits wait 41 to 75 cycles in the port,
-  where the reorder buffer is full and an AR already accepted waits for an
-  entry, or 32 to 63 cycles at issue. Fill passes arrive at 0.13 to 0.15 per
-  cycle and bank, and each one holds lookups off for two more cycles (the tag
-  RAM at S2, the data array at S3), so the busiest bank is nearly saturated.
+* In the miss-heavy phase the reorder buffer is often full, and an AR now
+  waits for an entry in front of its handshake, which the bound does not
+  count. The worst hits spend 2 to 6 cycles in the port on the array build
+  and wait up to 59 cycles at issue. Fill passes arrive at 0.13 to 0.15 per
+  cycle and bank, and each one holds lookups off for two more cycles (the
+  tag RAM at S2, the data array at S3), so the busiest bank is nearly
+  saturated. Some also wait up to 46 cycles on R behind older lines. On the
+  edge build a few spend up to 32 cycles in the port waiting for read
+  credits, because the bank's read entries are held at issue.
 
 On copies of the design, not in the product, we measured what would change
 these figures. Starting reorder-buffer entries in the order they became ready
-brought the mixed phase to 46 cycles (42 on the edge build). Holding ARREADY
-low until the reorder buffer has room for every line an accepted AR may need,
-as the plan states, moved the miss-heavy wait in front of the handshake (79
-cycles). Serving hits before MSHR lines, or the return by arrival order, did
-not help. A replay of the measured line-ready times through one
-first-come-first-served server of one beat per cycle gives a worst mixed-phase
-hit of 37 cycles on the busiest port, so the bound is reachable only with
-nearly first-ready service all the way back. These changes alter the plan and
-wait for its review.
+brought the mixed phase to 46 cycles (42 on the edge build). Serving hits
+before MSHR lines, or the return by arrival order, did not help. A replay of
+the measured line-ready times through one first-come-first-served server of
+one beat per cycle gives a worst mixed-phase hit of 37 cycles on the busiest
+port, so the bound is reachable only with nearly first-ready service all the
+way back. Ready-order start alters the plan and waits for its review.
 
 ``dr06_small_caps`` measures up to 705 cycles, but its traffic is not the paced
 80% load of the bound. Its unpaced narrow and FIXED bursts keep each port's R

@@ -255,10 +255,24 @@ whose second misses, and then 64 bytes with ID 2 that hit. The two beats of
 ID 1's first line come first, ID 2's two beats may follow, and ID 1's last two
 beats come when its second line arrives from memory.
 
-ARREADY depends only on a two-entry AR queue in front of the read splitter.
-It falls once two accepted ARs wait behind a burst that is still being split,
-for example while the 64-entry reorder buffer has no room for the next line
-piece. AWREADY likewise depends only on a two-entry AW queue.
+Each port has a reorder buffer of 64 entries, one per line piece. A burst
+claims an entry for each of its line pieces at its AR handshake, and a piece
+gives its entry back once its last beat has moved into the port's four-beat
+R queue and both beats of its line have arrived from the slice. ARREADY is
+low while every free entry is claimed by an accepted AR, so the first piece
+of an accepted burst never waits for an entry. A burst with more pieces than
+there are unclaimed entries is accepted while at least one entry is
+unclaimed. Its later pieces take entries as they are given back, ahead of
+any later AR, and ARREADY stays low until all of them have entries and one
+more is free. For example, with 60 single-line reads outstanding, a 16-line
+read is accepted, and the next AR waits until 13 entries have been given
+back.
+
+Because beats in the R queue have left their entries, a port with RREADY low
+accepts two more two-beat pieces than it has entries. ARREADY is also low
+while two accepted ARs wait behind a burst that is still being split. It
+does not depend on ARVALID or on the AR payload. AWREADY depends only on a
+two-entry AW queue.
 
 Writes
 ~~~~~~

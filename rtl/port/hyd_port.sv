@@ -5,7 +5,8 @@
 // at its AR or AW handshake. Reads and writes use separate credits per slice
 // bank, so neither side waits for the other's buffers, and the older of the two
 // offered requests goes out, one per cycle. The AXI outputs come from the
-// port's queues and accept_i alone, never from the hash, the slots or the credits.
+// port's queues, the reorder-buffer room flag and accept_i, never from the
+// hash, the slots or the credits.
 module hyd_port #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter type axi_req_t = hyd_pkg::hyd_req_axi_req_t,
