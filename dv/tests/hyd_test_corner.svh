@@ -1,7 +1,7 @@
 // Corner cases of the requirements
 
-// One AR waits in the splitter and two in the queue before ARREADY falls
-localparam int unsigned ArBeyondRob = 3;
+// ARREADY falls once every free reorder entry is claimed by an accepted AR
+localparam int unsigned ArBeyondRob = 0;
 
 // The four-beat R queue takes two line pieces, which may leave the buffer while RREADY is low
 localparam int unsigned RQueuePieces = 2;

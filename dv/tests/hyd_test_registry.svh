@@ -1,6 +1,7 @@
 // Test names as given by +TEST=
 
 `include "hyd_test_release.svh"
+`include "hyd_test_port_ready.svh"
 
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
@@ -17,6 +18,7 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_reset_first_access first_access;
   hyd_test_sr3_fill_error_partial_entry sr3;
   hyd_test_dr09_poison dr09;
+  hyd_test_port_ready port_ready;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -73,6 +75,10 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "dr09_poison": begin
       dr09 = new(env);
       return dr09;
+    end
+    "port_ready": begin
+      port_ready = new(env);
+      return port_ready;
     end
     default: return create_release_test(name, env);
   endcase
