@@ -96,6 +96,12 @@ Requirements' corner cases
      - Four same-ID reads to four slices, the first missing, with the
        reorder buffer filled by other IDs. The reads return in AR order and
        ARREADY stays low only while the buffer is full.
+   * - ``port_ready``
+     - Misses to a slow memory fill one port's reorder buffer. ARREADY stays
+       low until an entry has left on R, and the next read is then accepted
+       and returns its data. A 16-line burst that finds two entries free is
+       accepted, and the read behind it waits until the burst's own pieces
+       have freed enough entries.
    * - ``bankmap_reject``
      - A bank map write on a cache with one valid line answers PSLVERR and
        leaves BANKMAP unchanged. AWREADY and ARREADY return, and traffic
