@@ -1,9 +1,14 @@
 // Top-level testbench of the cache
 
+// A gate-level run names its own DUT module
+`ifndef HYD_DUT
 `ifdef HYD_BUILD_EDGE
 `define HYD_DUT hyd_llc_edge
+`elsif HYD_BUILD_REDUCED
+`define HYD_DUT hyd_llc_reduced
 `else
 `define HYD_DUT hyd_llc_array
+`endif
 `endif
 
 module hyd_tb;

@@ -8,6 +8,9 @@ package hyd_tb_pkg;
 `ifdef HYD_BUILD_EDGE
   localparam hyd_cfg_t Cfg = HydEdgeCfg;
   localparam string BuildName = "edge";
+`elsif HYD_BUILD_REDUCED
+  localparam hyd_cfg_t Cfg = HydReducedCfg;
+  localparam string BuildName = "reduced";
 `else
   localparam hyd_cfg_t Cfg = HydArrayCfg;
   localparam string BuildName = "array";
