@@ -18,3 +18,9 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck -
 # Random start: every flop and memory of the build top starts from values drawn
 # from the seed, so nothing may rely on an initial value
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
+
+# Gate level: synthesis with the stages for the proof, the equivalence check, and
+# netlists simulated with the cell models' timing left out
+GATE_SYNTH := tools/gate_synth.sh
+GATE_EQCHECK := tools/eqcheck.sh
+SIM_GATE := -nospecify
