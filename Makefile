@@ -401,3 +401,63 @@ tool-versions:
 
 clean:
 	rm -rf $(OUT)
+
+# Gate level
+# The reduced build top is synthesized with the stages that guide the equivalence
+# proof. Its netlist, with the PDK's cell models and the macros' own models, runs
+# one top-level test and the X-start reset check, and is proved equal to the RTL.
+# GATE_ROUTED names a routed netlist of the same top for a second proof. Outside CI.
+GATE_BUILD := reduced
+GATE_TOP := hyd_llc_reduced
+GATE_TEST ?= idle_hit_latency
+GATE_SEED ?= 1
+GATE_ROUTED ?=
+GATE_OUT := $(OUT)/gate
+GATE_NETLIST := $(GATE_OUT)/synth/$(GATE_TOP).v
+GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SOURCES := rtl/common/hyd_pkg.sv rtl/common/hyd_secded_pkg.sv rtl/common/hyd_macro_pkg.sv \
+  $(sort $(wildcard rtl/common/macros/*.sv)) $(GATE_CELLS) $(GATE_NETLIST) dv/gate/hyd_gate_top.sv
+GATE_DEFINES := $(SIM_DEFINE)HYD_BUILD_REDUCED $(SIM_DEFINE)HYD_DUT=hyd_gate_top \
+  $(SIM_DEFINE)HYD_GATE_NETLIST=$(GATE_TOP)
+
+.PHONY: gate gate-start gate-synth gate-test gate-xreset gate-eqcheck gate-eqcheck-routed
+
+gate-start:
+	@rm -rf $(OUT)/results/gate
+
+$(GATE_NETLIST): $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv) syn/hyd.sdc tools/gate_synth.sh tools/gate_synth.tcl
+	@( $(call flist,$(GATE_BUILD)) )
+	$(GATE_SYNTH) $(GATE_TOP) $(OUT)/flist/$(GATE_BUILD).f syn/hyd.sdc $(GATE_OUT)/synth
+
+gate-synth: $(GATE_NETLIST)
+
+# The test passes on the same log lines as in RTL simulation. It runs in four states
+# from X, not from the random start of the RTL runs, because the simulator runs a
+# netlist under random start far slower and in three times the memory.
+GATE_TEST_LOG := $(OUT)/log/gate/test-$(GATE_TEST).log
+
+gate-test: gate-start $(GATE_NETLIST)
+	$(call check,gate,test-$(GATE_TEST),$(SIM) $(SIM_GATE) $(GATE_SOURCES) -f $(TB_F) $(GATE_DEFINES) \
+	  $(SIM_TOP) $(TB_TOP) $(SIM_SEED) $(GATE_SEED) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) && \
+	  grep -q '^PASS $(GATE_TEST)\b' $(GATE_TEST_LOG) && ! grep -q '^FAIL' $(GATE_TEST_LOG))
+
+# Four states from X, with no random start
+gate-xreset: gate-start $(GATE_NETLIST)
+	$(call check,gate,xreset,$(SIM) $(SIM_GATE) $(GATE_SOURCES) dv/gate/hyd_gate_xreset_tb.sv \
+	  $(SIM_DEFINE)HYD_GATE_NETLIST=$(GATE_TOP) $(SIM_TOP) hyd_gate_xreset_tb $(SIM_SEED) 1 && \
+	  grep -q '^PASS gate_xreset' $(OUT)/log/gate/xreset.log)
+
+gate-eqcheck: gate-start $(GATE_NETLIST)
+	$(call check,gate,eqcheck,$(call flist,$(GATE_BUILD)) && $(GATE_EQCHECK) $(GATE_TOP) \
+	  $(OUT)/flist/$(GATE_BUILD).f $(GATE_NETLIST) $(GATE_OUT)/synth/stages $(GATE_OUT)/eqcheck)
+
+# A missing routed netlist fails the check
+gate-eqcheck-routed: gate-start $(GATE_NETLIST)
+	$(call check,gate,eqcheck-routed,[ -n "$(GATE_ROUTED)" ] && [ -f "$(GATE_ROUTED)" ] || \
+	  { echo "no routed netlist: set GATE_ROUTED"; exit 1; }; $(call flist,$(GATE_BUILD)) && \
+	  $(GATE_EQCHECK) $(GATE_TOP) $(OUT)/flist/$(GATE_BUILD).f $(GATE_ROUTED) $(GATE_OUT)/synth/stages \
+	  $(GATE_OUT)/eqcheck-routed)
+
+gate: gate-test gate-xreset gate-eqcheck $(if $(GATE_ROUTED),gate-eqcheck-routed)
+	$(call summary,gate)
