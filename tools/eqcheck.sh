@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Equivalence of a synthesized or routed netlist with the RTL of its build top
-# Usage: tools/eqcheck.sh TOP FLAT_FILE_LIST NETLIST STAGES_DIR|- OUT_DIR
+# Usage: tools/eqcheck.sh TOP FLAT_FILE_LIST NETLIST STAGES_DIR|- OUT_DIR [PARAMETER=VALUE..]
 # Exits 0 only when eqcheck proves the two equal; no answer (2) is a failure.
 set -euo pipefail
 
@@ -9,6 +9,11 @@ flist=$2
 netlist=$3
 stages=$4
 out=$5
+shift 5
+parameters=()
+for parameter in "$@"; do
+  parameters+=(-G "$parameter")
+done
 wall=${EQCHECK_WALL:-3600}
 
 for tool in gatesyn eqcheck; do
@@ -68,7 +73,7 @@ for lib in "${libs[@]}"; do
   lib_args+=(--lib "$out/$lib")
 done
 start=$SECONDS
-gatesyn ref --top "$top" "${lib_args[@]}" "${boxes[@]}" -o "$out/in/ref.v" \
+gatesyn ref --top "$top" "${parameters[@]}" "${lib_args[@]}" "${boxes[@]}" -o "$out/in/ref.v" \
   --findings "$out/findings.txt" $(cat "$out/in/sources.f") > "$out/ref.log" 2>&1 ||
   { echo "reference of $top failed ($out/ref.log)"; exit 1; }
 
@@ -78,6 +83,12 @@ golden_x=free
 if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$out/findings.txt"; then
   golden_x=dont_care
 fi
+
+# Tap, filler and decap cells of a routed netlist hold no logic
+ignored=$(grep -oE '^\s*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*' "$out/in/net.v" | sort -u | tr -d ' ' |
+  sed "s/.*/'&'/" | paste -sd, - || true)
+ignored_line=""
+[ -z "$ignored" ] || ignored_line="ignored_cells: [$ignored]"
 
 quoted_libs=$(printf "'%s', " "${libs[@]}")
 cat > "$out/job.yaml" << JOB
@@ -92,6 +103,7 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 $hints
+$ignored_line
 budget_wall_s: $wall
 report_json: report.json
 log_file: eqcheck.log
