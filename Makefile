@@ -406,12 +406,17 @@ clean:
 # The reduced build top is synthesized with the stages that guide the equivalence
 # proof. Its netlist, with the PDK's cell models and the macros' own models, runs
 # one top-level test and the X-start reset check, and is proved equal to the RTL.
-# GATE_ROUTED names a routed netlist of the same top for a second proof. Outside CI.
+# GATE_ROUTED names a routed netlist for a second proof, GATE_ROUTED_TOP its top
+# (the reduced top, or one of its units at the reduced configuration) and
+# GATE_ROUTED_STAGES the stages of the synthesis it came from. Outside CI.
 GATE_BUILD := reduced
 GATE_TOP := hyd_llc_reduced
 GATE_TEST ?= idle_hit_latency
 GATE_SEED ?= 1
 GATE_ROUTED ?=
+GATE_ROUTED_TOP ?= $(GATE_TOP)
+GATE_ROUTED_STAGES ?= $(GATE_OUT)/synth/stages
+GATE_ROUTED_PARAMETERS := $(if $(filter-out $(GATE_TOP),$(GATE_ROUTED_TOP)),Cfg=hyd_pkg::HydReducedCfg)
 GATE_OUT := $(OUT)/gate
 GATE_NETLIST := $(GATE_OUT)/synth/$(GATE_TOP).v
 GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
@@ -453,11 +458,11 @@ gate-eqcheck: gate-start $(GATE_NETLIST)
 	  $(OUT)/flist/$(GATE_BUILD).f $(GATE_NETLIST) $(GATE_OUT)/synth/stages $(GATE_OUT)/eqcheck)
 
 # A missing routed netlist fails the check
-gate-eqcheck-routed: gate-start $(GATE_NETLIST)
+gate-eqcheck-routed: gate-start
 	$(call check,gate,eqcheck-routed,[ -n "$(GATE_ROUTED)" ] && [ -f "$(GATE_ROUTED)" ] || \
 	  { echo "no routed netlist: set GATE_ROUTED"; exit 1; }; $(call flist,$(GATE_BUILD)) && \
-	  $(GATE_EQCHECK) $(GATE_TOP) $(OUT)/flist/$(GATE_BUILD).f $(GATE_ROUTED) $(GATE_OUT)/synth/stages \
-	  $(GATE_OUT)/eqcheck-routed)
+	  $(GATE_EQCHECK) $(GATE_ROUTED_TOP) $(OUT)/flist/$(GATE_BUILD).f $(GATE_ROUTED) $(GATE_ROUTED_STAGES) \
+	  $(GATE_OUT)/eqcheck-routed $(GATE_ROUTED_PARAMETERS))
 
 gate: gate-test gate-xreset gate-eqcheck $(if $(GATE_ROUTED),gate-eqcheck-routed)
 	$(call summary,gate)
