@@ -427,6 +427,7 @@ GATE_DEFINES := $(SIM_DEFINE)HYD_BUILD_REDUCED $(SIM_DEFINE)HYD_DUT=hyd_gate_top
   $(SIM_DEFINE)HYD_GATE_NETLIST=$(GATE_TOP)
 
 .PHONY: gate gate-start gate-synth gate-test gate-xreset gate-eqcheck gate-eqcheck-routed
+.PHONY: gate-check-test gate-check-xreset gate-check-eqcheck gate-check-eqcheck-routed
 
 gate-start:
 	@rm -rf $(OUT)/results/gate
@@ -442,27 +443,31 @@ gate-synth: $(GATE_NETLIST)
 # netlist under random start far slower and in three times the memory.
 GATE_TEST_LOG := $(OUT)/log/gate/test-$(GATE_TEST).log
 
-gate-test: gate-start $(GATE_NETLIST)
+gate-check-test: gate-start $(GATE_NETLIST)
 	$(call check,gate,test-$(GATE_TEST),$(SIM) $(SIM_GATE) $(GATE_SOURCES) -f $(TB_F) $(GATE_DEFINES) \
 	  $(SIM_TOP) $(TB_TOP) $(SIM_SEED) $(GATE_SEED) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) && \
 	  grep -q '^PASS $(GATE_TEST)\b' $(GATE_TEST_LOG) && ! grep -q '^FAIL' $(GATE_TEST_LOG))
 
 # Four states from X, with no random start
-gate-xreset: gate-start $(GATE_NETLIST)
+gate-check-xreset: gate-start $(GATE_NETLIST)
 	$(call check,gate,xreset,$(SIM) $(SIM_GATE) $(GATE_SOURCES) dv/gate/hyd_gate_xreset_tb.sv \
 	  $(SIM_DEFINE)HYD_GATE_NETLIST=$(GATE_TOP) $(SIM_TOP) hyd_gate_xreset_tb $(SIM_SEED) 1 && \
 	  grep -q '^PASS gate_xreset' $(OUT)/log/gate/xreset.log)
 
-gate-eqcheck: gate-start $(GATE_NETLIST)
+gate-check-eqcheck: gate-start $(GATE_NETLIST)
 	$(call check,gate,eqcheck,$(call flist,$(GATE_BUILD)) && $(GATE_EQCHECK) $(GATE_TOP) \
 	  $(OUT)/flist/$(GATE_BUILD).f $(GATE_NETLIST) $(GATE_OUT)/synth/stages $(GATE_OUT)/eqcheck)
 
 # A missing routed netlist fails the check
-gate-eqcheck-routed: gate-start
+gate-check-eqcheck-routed: gate-start
 	$(call check,gate,eqcheck-routed,[ -n "$(GATE_ROUTED)" ] && [ -f "$(GATE_ROUTED)" ] || \
 	  { echo "no routed netlist: set GATE_ROUTED"; exit 1; }; $(call flist,$(GATE_BUILD)) && \
 	  $(GATE_EQCHECK) $(GATE_ROUTED_TOP) $(OUT)/flist/$(GATE_BUILD).f $(GATE_ROUTED) $(GATE_ROUTED_STAGES) \
 	  $(GATE_OUT)/eqcheck-routed $(GATE_ROUTED_PARAMETERS))
 
-gate: gate-test gate-xreset gate-eqcheck $(if $(GATE_ROUTED),gate-eqcheck-routed)
+# Each target ends in the group's summary, which fails if a check failed
+gate-test gate-xreset gate-eqcheck gate-eqcheck-routed: gate-%: gate-check-%
+	$(call summary,gate)
+
+gate: gate-check-test gate-check-xreset gate-check-eqcheck $(if $(GATE_ROUTED),gate-check-eqcheck-routed)
 	$(call summary,gate)
