@@ -406,6 +406,8 @@ clean:
 # The reduced build top is synthesized with the stages that guide the equivalence
 # proof. Its netlist, with the PDK's cell models and the macros' own models, runs
 # one top-level test and the X-start reset check, and is proved equal to the RTL.
+# GATE_NETLIST may name another synthesized netlist of the same top, which is then
+# proved without stages unless GATE_STAGES names them.
 # GATE_ROUTED names a routed netlist for a second proof, GATE_ROUTED_TOP its top
 # (the reduced top, or one of its units at the reduced configuration) and
 # GATE_ROUTED_STAGES the stages of the synthesis it came from. Outside CI.
@@ -418,7 +420,9 @@ GATE_ROUTED_TOP ?= $(GATE_TOP)
 GATE_ROUTED_STAGES ?= $(GATE_OUT)/synth/stages
 GATE_ROUTED_PARAMETERS := $(if $(filter-out $(GATE_TOP),$(GATE_ROUTED_TOP)),Cfg=hyd_pkg::HydReducedCfg)
 GATE_OUT := $(OUT)/gate
-GATE_NETLIST := $(GATE_OUT)/synth/$(GATE_TOP).v
+GATE_SYNTH_NETLIST := $(GATE_OUT)/synth/$(GATE_TOP).v
+GATE_NETLIST ?= $(GATE_SYNTH_NETLIST)
+GATE_STAGES ?= $(if $(filter $(GATE_SYNTH_NETLIST),$(GATE_NETLIST)),$(GATE_OUT)/synth/stages,-)
 GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_SOURCES := rtl/common/hyd_pkg.sv rtl/common/hyd_secded_pkg.sv rtl/common/hyd_macro_pkg.sv \
@@ -432,11 +436,11 @@ GATE_DEFINES := $(SIM_DEFINE)HYD_BUILD_REDUCED $(SIM_DEFINE)HYD_DUT=hyd_gate_top
 gate-start:
 	@rm -rf $(OUT)/results/gate
 
-$(GATE_NETLIST): $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv) syn/hyd.sdc tools/gate_synth.sh tools/gate_synth.tcl
+$(GATE_SYNTH_NETLIST): $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv) syn/hyd.sdc tools/gate_synth.sh tools/gate_synth.tcl
 	@( $(call flist,$(GATE_BUILD)) )
 	$(GATE_SYNTH) $(GATE_TOP) $(OUT)/flist/$(GATE_BUILD).f syn/hyd.sdc $(GATE_OUT)/synth
 
-gate-synth: $(GATE_NETLIST)
+gate-synth: $(GATE_SYNTH_NETLIST)
 
 # The test passes on the same log lines as in RTL simulation. It runs in four states
 # from X, not from the random start of the RTL runs, because the simulator runs a
@@ -456,7 +460,7 @@ gate-check-xreset: gate-start $(GATE_NETLIST)
 
 gate-check-eqcheck: gate-start $(GATE_NETLIST)
 	$(call check,gate,eqcheck,$(call flist,$(GATE_BUILD)) && $(GATE_EQCHECK) $(GATE_TOP) \
-	  $(OUT)/flist/$(GATE_BUILD).f $(GATE_NETLIST) $(GATE_OUT)/synth/stages $(GATE_OUT)/eqcheck)
+	  $(OUT)/flist/$(GATE_BUILD).f $(GATE_NETLIST) $(GATE_STAGES) $(GATE_OUT)/eqcheck)
 
 # A missing routed netlist fails the check
 gate-check-eqcheck-routed: gate-start
