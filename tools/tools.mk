@@ -24,3 +24,5 @@ SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 GATE_SYNTH := tools/gate_synth.sh
 GATE_EQCHECK := tools/eqcheck.sh
 SIM_GATE := -nospecify
+# Stages of each unit's synthesis in the layout flow's results (SYNTH_GATESYN_STAGES)
+GATE_LAYOUT_STAGES := 1_2_stages
