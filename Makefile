@@ -430,7 +430,7 @@ GATE_SOURCES := rtl/common/hyd_pkg.sv rtl/common/hyd_secded_pkg.sv rtl/common/hy
 GATE_DEFINES := $(SIM_DEFINE)HYD_BUILD_REDUCED $(SIM_DEFINE)HYD_DUT=hyd_gate_top \
   $(SIM_DEFINE)HYD_GATE_NETLIST=$(GATE_TOP)
 
-.PHONY: gate gate-start gate-synth gate-test gate-xreset gate-eqcheck gate-eqcheck-routed gate-routed
+.PHONY: gate gate-start gate-synth gate-test gate-xreset gate-eqcheck gate-eqcheck-routed gate-units
 .PHONY: gate-check-test gate-check-xreset gate-check-eqcheck gate-check-eqcheck-routed
 
 gate-start:
@@ -473,21 +473,23 @@ gate-check-eqcheck-routed: gate-start
 # GATE_LAYOUT names the layout flow's results folder, with a folder for each unit.
 # Every unit there with a routed netlist is proved against its RTL module at the
 # reduced configuration, guided by the stages of its own synthesis. The top is
-# read from the netlist's first module line.
+# read from the netlist's first module line. GATE_UNIT_NETLIST=1_2_yosys.v proves
+# the units' synthesized netlists instead.
 GATE_LAYOUT ?=
-GATE_LAYOUT_UNITS = $(notdir $(patsubst %/,%,$(dir $(wildcard $(GATE_LAYOUT)/*/6_final.v))))
+GATE_UNIT_NETLIST ?= 6_final.v
+GATE_LAYOUT_UNITS = $(notdir $(patsubst %/,%,$(dir $(wildcard $(GATE_LAYOUT)/*/$(GATE_UNIT_NETLIST)))))
 
 gate-check-unit-%: gate-start
-	$(call check,gate,routed-$*,netlist=$(GATE_LAYOUT)/$*/6_final.v; \
+	$(call check,gate,unit-$*,netlist=$(GATE_LAYOUT)/$*/$(GATE_UNIT_NETLIST); \
 	  top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$netlist | head -n 1) && [ -n "$$top" ] && \
 	  $(call flist,$(GATE_BUILD)) && $(GATE_EQCHECK) $$top $(OUT)/flist/$(GATE_BUILD).f $$netlist \
-	  $(GATE_LAYOUT)/$*/$(GATE_LAYOUT_STAGES) $(GATE_OUT)/routed/$* Cfg=hyd_pkg::HydReducedCfg)
+	  $(GATE_LAYOUT)/$*/$(GATE_LAYOUT_STAGES) $(GATE_OUT)/unit/$* Cfg=hyd_pkg::HydReducedCfg)
 
 # Each target ends in the group's summary, which fails if a check failed
 gate-test gate-xreset gate-eqcheck gate-eqcheck-routed: gate-%: gate-check-%
 	$(call summary,gate)
 
-gate-routed: $(addprefix gate-check-unit-,$(GATE_LAYOUT_UNITS))
+gate-units: $(addprefix gate-check-unit-,$(GATE_LAYOUT_UNITS))
 	$(call summary,gate)
 
 gate: gate-check-test gate-check-xreset gate-check-eqcheck $(if $(GATE_ROUTED),gate-check-eqcheck-routed)
