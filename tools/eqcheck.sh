@@ -105,6 +105,7 @@ clock: ['clk_i']
 $hints
 $ignored_line
 budget_wall_s: $wall
+threads: ${EQCHECK_THREADS:-4}
 report_json: report.json
 log_file: eqcheck.log
 JOB
@@ -120,7 +121,7 @@ tail -n 5 run.log >> result.txt
 cat result.txt
 case $status in
   0) echo "PASS equivalence of $top" ;;
-  2) echo "FAIL equivalence of $top: no answer within $wall s" ;;
+  2) echo "FAIL equivalence of $top: no answer ($(grep -o 'INCONCLUSIVE.*' run.log | tail -n 1))" ;;
   *) echo "FAIL equivalence of $top: exit $status" ;;
 esac
 exit $status
