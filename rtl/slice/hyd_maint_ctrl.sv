@@ -93,6 +93,12 @@ module hyd_maint_ctrl
   logic [WbSeqWidth-1:0] wb_last_q;
   logic walker_turn_q;
   logic [SlotWidth-1:0] slot_q;
+  logic hold_settle_q;
+  logic hold_until_release_q;
+  logic slot_zero_q;
+  logic walk_slot_q;
+  logic walk_urgent_q;
+  logic wbb_walker_first_q;
 
   logic software_start;
   logic power_start;
@@ -176,6 +182,28 @@ module hyd_maint_ctrl
 
   assign walk_start_o = (state_q == StDrain) && (state_d == StWalk);
 
+  // Next values of the flags that the outputs to the banks are built from
+  logic flush_d;
+  logic power_failed_d;
+  logic walker_turn_d;
+  logic [SlotWidth-1:0] slot_d;
+
+  always_comb begin
+    flush_d = begin_op ? (start_cmd.op == MaintFlushAll) : flush_q;
+    power_failed_d = power_failed_q || power_start;
+    walker_turn_d = walker_turn_q;
+
+    // Every second freed write-back entry during a software flush
+    if (wbb_take_walker_i) begin
+      walker_turn_d = 1'b0;
+    end else if (wbb_take_other_i) begin
+      walker_turn_d = 1'b1;
+    end else if (begin_op) begin
+      walker_turn_d = 1'b0;
+    end
+    slot_d = slot_q + 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
@@ -193,18 +221,16 @@ module hyd_maint_ctrl
       slot_q <= '0;
     end else begin
       state_q <= state_d;
-      slot_q  <= slot_q + 1'b1;
+      slot_q <= slot_d;
+      flush_q <= flush_d;
+      power_failed_q <= power_failed_d;
+      walker_turn_q <= walker_turn_d;
 
       // Operation start and power-fail replacement
       if (begin_op) begin
         cmd_q <= start_cmd;
-        flush_q <= start_cmd.op == MaintFlushAll;
         write_through_q <= write_through_q || (start_cmd.op == MaintFlushAll);
         flush_done_q <= 1'b0;
-        walker_turn_q <= 1'b0;
-      end
-      if (power_start) begin
-        power_failed_q <= 1'b1;
       end
       if (software_start) begin
         software_pending_q <= 1'b1;
@@ -233,13 +259,6 @@ module hyd_maint_ctrl
         wb_last_q <= wb_queued_i;
       end
 
-      // Every second freed write-back entry during a software flush
-      if (wbb_take_walker_i) begin
-        walker_turn_q <= 1'b0;
-      end else if (wbb_take_other_i) begin
-        walker_turn_q <= 1'b1;
-      end
-
       // Done
       if (finish && !begin_op) begin
         if (software_pending_q) begin
@@ -257,16 +276,36 @@ module hyd_maint_ctrl
     end
   end
 
+  // Issue controls, registered from their next values so that the banks read
+  // them from flops. The flush release and the cap flag come from flops of the
+  // slice and pass one gate.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_settle_q <= 1'b0;
+      hold_until_release_q <= 1'b0;
+      slot_zero_q <= 1'b1;
+      walk_slot_q <= 1'b0;
+      walk_urgent_q <= 1'b0;
+      wbb_walker_first_q <= 1'b0;
+    end else begin
+      hold_settle_q <= flush_d && (state_d inside {StSettle, StWaitB});
+      hold_until_release_q <= flush_d && (state_d == StHold);
+      slot_zero_q <= slot_d == '0;
+      walk_slot_q <= (slot_d == '0) && (state_d == StWalk);
+      walk_urgent_q <= power_failed_d && (state_d == StWalk);
+      wbb_walker_first_q <= (state_d == StWalk) && flush_d && (power_failed_d || walker_turn_d);
+    end
+  end
+
   // Outputs
   assign cmd_o = cmd_q;
   assign mark_o = state_q == StMark;
   assign mark_reads_o = cmd_q.op == MaintCleanInv;
   assign write_through_o = write_through_q;
-  assign hold_writes_o = flush_q &&
-      ((state_q inside {StSettle, StWaitB}) || ((state_q == StHold) && !flush_release_i));
-  assign walk_slot_o = (slot_q == '0) && ((state_q == StWalk) || dirty_nonzero_at_cap_i);
-  assign walk_urgent_o = power_failed_q && (state_q == StWalk);
-  assign wbb_walker_first_o = (state_q == StWalk) && flush_q && (power_failed_q || walker_turn_q);
+  assign hold_writes_o = hold_settle_q || (hold_until_release_q && !flush_release_i);
+  assign walk_slot_o = walk_slot_q || (slot_zero_q && dirty_nonzero_at_cap_i);
+  assign walk_urgent_o = walk_urgent_q;
+  assign wbb_walker_first_o = wbb_walker_first_q;
   assign busy_o = state_q != StIdle;
   assign maint_done_o = maint_done_q;
   assign flush_done_o = flush_done_q;
@@ -276,6 +315,19 @@ module hyd_maint_ctrl
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
+
+  // The registered controls equal their forms on the current state
+  assert property (hold_writes_o == (flush_q && ((state_q inside {StSettle, StWaitB}) ||
+                                                 ((state_q == StHold) && !flush_release_i))))
+  else $error("hyd_maint_ctrl: held writes differ from the state");
+  assert property (walk_slot_o == ((slot_q == '0) &&
+                                   ((state_q == StWalk) || dirty_nonzero_at_cap_i)))
+  else $error("hyd_maint_ctrl: walker slot differs from the state");
+  assert property (walk_urgent_q == (power_failed_q && (state_q == StWalk)))
+  else $error("hyd_maint_ctrl: urgent walker differs from the state");
+  assert property (wbb_walker_first_q == ((state_q == StWalk) && flush_q &&
+                                          (power_failed_q || walker_turn_q)))
+  else $error("hyd_maint_ctrl: walker claim differs from the state");
 
   // Software starts arrive only while idle
   assert property (maint_i.start && !power_failed_q |-> state_q inside {StIdle, StHold})
