@@ -36,6 +36,7 @@ module hyd_bank_issue
     input  logic                                                 wbb_spare_i,
     input  logic                                                 wbb_walker_first_i,
     output logic                                                 wbb_want_o,
+    output logic                                                 wbb_hint_o,
     output logic                                                 wbb_reserve_o,
     input  logic          [  NumPartitions-1:0]                  at_cap_i,
     input  logic                                                 write_through_i,
@@ -48,6 +49,7 @@ module hyd_bank_issue
     output logic                                                 waiter_valid_o,
     output logic          [       AgeWidth-1:0]                  waiter_age_o,
     output logic                                                 queue_busy_o,
+    output logic                                                 queue_busy_next_o,
     input  logic          [Cfg.NumReqPorts-1:0]                  rd_pop_i,
     input  logic          [Cfg.NumReqPorts-1:0]                  ack_pop_i,
     output hyd_op_t                                              s0_o,
@@ -176,6 +178,8 @@ module hyd_bank_issue
   logic [AgeWidth-1:0] waiter_age_q;
   logic [AgeWidth-1:0] oldest_age;
   logic [WalkWaitWidth-1:0] walk_wait_q;
+  logic wbb_hint_q;
+  logic [LineAddrWidth-1:0] issue_line;
 
   logic [NumSlots-1:0] slot_stored;
   logic [NumSlots-1:0] slot_load;
@@ -300,6 +304,11 @@ module hyd_bank_issue
   // A new read that misses goes behind the queued ones while any is waiting
   assign queue_busy_o = queue_busy || queue_push;
 
+  // The queue is sure to hold a read in the next cycle unless its head leaves
+  // now, which lets S0 tell the other bank that a new read will not take a
+  // free MSHR
+  assign queue_busy_next_o = queue_busy_o && !(head_leave && outcome_q.accept);
+
   // Slots of the age matrix: every entry, then the queue head
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
@@ -402,9 +411,10 @@ module hyd_bank_issue
       automatic logic credit_ok;
       waiting = entry_wait_mshr[i] || (entry_wait_any[i] && !(token_usable && oldest_waiter[i]));
       credit_ok = slot_write[i] ? (ack_credit_q[port] != '0) : (rd_credit_q[port] != '0);
-      candidate[i] = init_done_i && (entry_valid[i] || entry_arrive[i]) && !entry_inflight[i] &&
-          !entry_blocked[i] && !waiting && credit_ok && !tag_busy && !data2_busy &&
-          !(slot_write[i] && hold_writes_i) && !set_busy(hazard_q, bank_set(slot_line[i]));
+      candidate[i] = init_done_i && (entry_valid[i] || (entry_arrive[i] && !slot_reserve[i])) &&
+          !entry_inflight[i] && !entry_blocked[i] && !waiting && credit_ok && !tag_busy &&
+          !data2_busy && !(slot_write[i] && hold_writes_i) &&
+          !set_busy(hazard_q, bank_set(slot_line[i]));
     end
     candidate[HeadSlot] = init_done_i && head_ready &&
         (!head.wait_any || (token_usable && oldest_waiter[HeadSlot])) &&
@@ -433,6 +443,20 @@ module hyd_bank_issue
     fill_eligible = fill_candidate && wbb_ok_other;
     walk_eligible = walk_candidate && ((walk_op_i != OpWalk) || wbb_ok_i);
   end
+
+  // Write-back entry hint for the other bank, straight from a flop. Every
+  // request that can ask for an entry is a stored write, because a write that
+  // arrives needing one waits a cycle in its buffer, so the hint covers every
+  // request that asks in the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbb_hint_q <= 1'b0;
+    end else begin
+      wbb_hint_q <= |(entry_valid[NumEntries-1:PerKind] | entry_arrive[NumEntries-1:PerKind]);
+    end
+  end
+
+  assign wbb_hint_o = wbb_hint_q;
 
   // Oldest stored request by the matrix; requests landing this cycle are younger
   // than every stored one and go in port order
@@ -494,6 +518,17 @@ module hyd_bank_issue
   assign issue_port = pick[HeadSlot] ? head.port : entry_view[issue_entry_idx].port;
   assign issue_token = issue_request && (pick & oldest_waiter) != '0;
 
+  // Line of the operation as an AND-OR of the one-hot choices, which keeps the
+  // binary slot index off the way to the tag RAM and the CAMs
+  always_comb begin
+    issue_line = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      issue_line = issue_line | ({LineAddrWidth{pick[slot]}} & slot_line[slot]);
+    end
+    issue_line = issue_line | ({LineAddrWidth{fill_issue_o}} & fill_line_i) |
+        ({LineAddrWidth{walk_issue_o}} & walk_line_i);
+  end
+
   always_comb begin
     s0_o = '0;
     s0_mask_o = entry_mask;
@@ -503,7 +538,7 @@ module hyd_bank_issue
       s0_o.valid = 1'b1;
       s0_o.op = issue_write ? OpWrite : OpRead;
       s0_o.slot = SlotIdxWidth'(issue_slot);
-      s0_o.line = slot_line[issue_slot];
+      s0_o.line = issue_line;
       s0_o.port = issue_port;
       s0_o.token = issue_token;
       s0_o.mshr = token_idx_i;
@@ -536,13 +571,13 @@ module hyd_bank_issue
       s0_o.op = OpFill;
       s0_o.reserved = 1'b1;
       s0_o.mshr = fill_idx_i;
-      s0_o.line = fill_line_i;
+      s0_o.line = issue_line;
       issue_hazard.last = LastFill;
     end else if (walk_issue_o) begin
       s0_o.valid = 1'b1;
       s0_o.op = walk_op_i;
       s0_o.reserved = walk_op_i == OpWalk;
-      s0_o.line = walk_line_i;
+      s0_o.line = issue_line;
       issue_hazard.last = (walk_op_i == OpWalk) ? LastWalk : LastInit;
     end
     issue_hazard.valid = s0_o.valid;
@@ -566,12 +601,21 @@ module hyd_bank_issue
     end
   end
 
+  // Partitions at their cap, a copy per bank
+  (* dont_touch = "true" *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_cap_q <= '0;
+    end else begin
+      at_cap_q <= at_cap_i;
+    end
+  end
+
   // Operations in S1..S4
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hazard_q <= '0;
       outcome_q <= '0;
-      at_cap_q <= '0;
       token_spent_q <= 1'b0;
       waiter_valid_q <= 1'b0;
       waiter_age_q <= '0;
@@ -581,7 +625,6 @@ module hyd_bank_issue
       for (int unsigned stage = 2; stage <= PipeStages; stage++) begin
         hazard_q[stage] <= hazard_q[stage-1];
       end
-      at_cap_q <= at_cap_i;
       outcome_q <= '{
           valid: s1_req_i,
           slot: s1_slot_i,
@@ -664,6 +707,10 @@ module hyd_bank_issue
   else $error("hyd_bank_issue: queued read sent back for a write-back entry");
   assert property (s1_req_i |-> int'(s1_slot_i) < NumSlots)
   else $error("hyd_bank_issue: S1 outcome for no slot");
+  assert property (issue_request |-> issue_line == slot_line[issue_slot])
+  else $error("hyd_bank_issue: issued line differs from the chosen slot");
+  assert property ((candidate & slot_reserve) != '0 |-> wbb_hint_q)
+  else $error("hyd_bank_issue: write-back entry asked for without the hint");
   assert property (wbb_reserve_o |-> wbb_ok_i)
   else $error("hyd_bank_issue: write-back entry reserved without room");
   assert property (walk_slot_i && walk_eligible |-> walk_issue_o)

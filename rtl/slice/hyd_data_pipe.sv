@@ -16,6 +16,7 @@ module hyd_data_pipe
     input  logic                               rst_ni,
     input  hyd_reg_cfg_t                       reg_cfg_i,
     input  hyd_stage_t                         s2_i,
+    input  logic                               s2_data_write_next_i,
     input  logic           [LineMaskWidth-1:0] s2_mask_i,
     input  logic           [LineDataWidth-1:0] s2_data_i,
     input  logic           [ WordsPerLine-1:0] s2_poison_i,
@@ -109,7 +110,20 @@ module hyd_data_pipe
     data_inject = data_we ? inject_data_i : 2'd0;
   end
 
-  assign data_write_o = data_we;
+  // Whether the array is written in this cycle, from a flop, for the error
+  // injection of the other bank
+  logic data_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_write_q <= 1'b0;
+    end else begin
+      data_write_q <= s2_data_write_next_i || (s2_i.valid && s2_i.install) ||
+          (s3_q.valid && s3_q.merge_write);
+    end
+  end
+
+  assign data_write_o = data_write_q;
 
   hyd_data_array #(
       .Cfg(Cfg)
@@ -235,6 +249,8 @@ module hyd_data_pipe
   else $error("hyd_data_pipe: two lines for the write-back buffer in one pass");
   assert property (wbb_write_o |-> wbb_pass_end_o)
   else $error("hyd_data_pipe: write-back line without a reserved entry");
+  assert property (data_write_q == data_we)
+  else $error("hyd_data_pipe: registered array write differs from the write");
   assert property (s3_q.valid && s3_q.wt_hit |-> s3_q.merge_write || s3_q.data_write)
   else $error("hyd_data_pipe: written-through hit without data");
 `endif

@@ -144,7 +144,9 @@ module hyd_mshr_file
     end
   end
 
-  // With one MSHR left and both banks asking, the banks take turns
+  // With one MSHR left and both banks asking, the banks take turns. The asks
+  // are each bank's registered hint rather than its S1 decision, so neither
+  // bank's S1 waits for the other's.
   assign free_multi = free_low != free_high;
   assign free_ok_o[0] = free_any && (free_multi || !alloc_intent_i[1] || !alloc_priority_q);
   assign free_ok_o[1] = free_any && (free_multi || !alloc_intent_i[0] || alloc_priority_q);
@@ -729,12 +731,31 @@ module hyd_mshr_file
     else $error("hyd_mshr_file: pass done for MSHR %0d without a pass", i);
   end
 
+  // The CAM sees every MSHR that either bank allocated up to the cycle before,
+  // so a line that S1 allocates is in no MSHR yet
+  logic [BanksPerSlice-1:0][NumMshrs-1:0] alloc_clash;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+      for (int unsigned i = 0; i < NumMshrs; i++) begin
+        alloc_clash[bank][i] = upd_i[bank].alloc && valid_q[i] && matchable_q[i] &&
+            (line_q[i] == upd_i[bank].line);
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank_assert
     assert property ($onehot0(lookup_hit[bank]))
     else $error("hyd_mshr_file: line in two MSHRs");
+    assert property (alloc_clash[bank] == '0)
+    else $error("hyd_mshr_file: line allocated while an MSHR holds it");
   end
 
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_pass_assert
+    // Only the bank of a line can wait for its MSHR, so its release goes to that bank
+    assert property (pass_done_i[bank] |->
+                     line_q[IdxBits'(pass_done_idx_i[bank])][SliceBits] == bank[0])
+    else $error("hyd_mshr_file: pass of MSHR %0d done by the other bank", pass_done_idx_i[bank]);
     assert property (pass_issue_i[bank] |-> pass_valid_q[bank])
     else $error("hyd_mshr_file: pass issued without an offer");
     // The set hazard keeps a merge away from a pass of the same line

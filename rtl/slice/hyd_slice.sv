@@ -49,11 +49,14 @@ module hyd_slice
   // Local copy of the partition and bank map settings
   // The registers fan out to every slice and into the S1 decisions, so each
   // slice takes them one cycle late. The registers never rely on a slice seeing
-  // a new setting in the cycle it is written.
+  // a new setting in the cycle it is written. The copies of all slices are
+  // equal, and the attribute keeps synthesis from joining them into one copy
+  // that the other slices would reach across the die.
   hyd_part_cfg_t [NumPartitions-1:0] part_cfg_q;
   hyd_bankmap_t bankmap_q;
   hyd_reg_cfg_t reg_cfg;
 
+  (* dont_touch = "true" *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_cfg_q <= '0;
@@ -120,6 +123,7 @@ module hyd_slice
   logic [BanksPerSlice-1:0] mshr_lookup_match;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] mshr_lookup_idx;
   logic [BanksPerSlice-1:0] alloc_intent;
+  logic [BanksPerSlice-1:0] alloc_hint;
   logic [BanksPerSlice-1:0] free_ok;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] free_idx;
   logic [NumMshrs-1:0] mshr_free;
@@ -142,6 +146,7 @@ module hyd_slice
   logic [BanksPerSlice-1:0] pass_done;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] pass_done_idx;
   logic [NumMshrs-1:0] mshr_release;
+  logic [BanksPerSlice-1:0][NumMshrs-1:0] bank_release;
   logic [NumMshrs-1:0] flush_mark;
   logic marked_any;
   logic written_any;
@@ -157,6 +162,8 @@ module hyd_slice
   logic [BanksPerSlice-1:0] wbb_copy_set;
   logic [BanksPerSlice-1:0] wbb_reserve;
   logic [BanksPerSlice-1:0] wbb_want;
+  logic [BanksPerSlice-1:0] wbb_hint;
+  logic [BanksPerSlice-1:0] wbb_may_want;
   logic [BanksPerSlice-1:0] wbb_reserve_ok;
   logic [BanksPerSlice-1:0] wbb_spare_ok;
   logic [BanksPerSlice-1:0] wbb_pass_end;
@@ -295,7 +302,8 @@ module hyd_slice
   );
 
   // The block's flush_done comes from the registers across the die, so it is
-  // registered before it releases the held writes
+  // registered before it releases the held writes, in a copy of each slice's own
+  (* dont_touch = "true" *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_release_q <= 1'b0;
@@ -352,8 +360,10 @@ module hyd_slice
     logic s1_ack_release;
     logic s1_token;
     logic queue_busy;
+    logic queue_busy_next;
     logic [NumPorts-1:0][NumReqKinds-1:0] bank_credit;
     hyd_stage_t s2_stage;
+    logic s2_data_write_next;
     logic [LineMaskWidth-1:0] s2_mask;
     logic [LineDataWidth-1:0] s2_data;
     logic [WordsPerLine-1:0] s2_poison;
@@ -383,11 +393,12 @@ module hyd_slice
         .wbb_spare_i(wbb_spare_ok[bank]),
         .wbb_walker_first_i(wbb_walker_first),
         .wbb_want_o(wbb_want[bank]),
+        .wbb_hint_o(wbb_hint[bank]),
         .wbb_reserve_o(wbb_reserve[bank]),
         .at_cap_i(at_cap),
         .write_through_i(write_through),
         .hold_writes_i(hold_writes),
-        .mshr_release_i(mshr_release),
+        .mshr_release_i(bank_release[bank]),
         .mshr_full_i(mshr_full),
         .token_valid_i(token_valid[bank]),
         .token_idx_i(token_idx[bank]),
@@ -395,6 +406,7 @@ module hyd_slice
         .waiter_valid_o(waiter_valid[bank]),
         .waiter_age_o(waiter_age[bank]),
         .queue_busy_o(queue_busy),
+        .queue_busy_next_o(queue_busy_next),
         .rd_pop_i(bank_rd_pop[bank]),
         .ack_pop_i(bank_ack_pop[bank]),
         .s0_o(s0_op),
@@ -440,11 +452,13 @@ module hyd_slice
         .s1_ack_release_o(s1_ack_release),
         .s1_token_o(s1_token),
         .queue_busy_i(queue_busy),
+        .queue_busy_next_i(queue_busy_next),
         .mshr_lookup_line_o(mshr_lookup_line[bank]),
         .mshr_lookup_valid_o(mshr_lookup_valid[bank]),
         .mshr_lookup_match_i(mshr_lookup_match[bank]),
         .mshr_lookup_idx_i(mshr_lookup_idx[bank]),
         .alloc_intent_o(alloc_intent[bank]),
+        .alloc_hint_o(alloc_hint[bank]),
         .free_ok_i(free_ok[bank]),
         .free_idx_i(free_idx[bank]),
         .mshr_upd_o(mshr_upd[bank]),
@@ -484,6 +498,7 @@ module hyd_slice
         .dirty_clear_o(dirty_clear[bank]),
         .dirty_set_o(dirty_set[bank]),
         .s2_o(s2_stage),
+        .s2_data_write_next_o(s2_data_write_next),
         .s2_mask_o(s2_mask),
         .s2_data_o(s2_data),
         .s2_poison_o(s2_poison),
@@ -499,6 +514,7 @@ module hyd_slice
         .rst_ni(rst_ni),
         .reg_cfg_i(reg_cfg),
         .s2_i(s2_stage),
+        .s2_data_write_next_i(s2_data_write_next),
         .s2_mask_i(s2_mask),
         .s2_data_i(s2_data),
         .s2_poison_i(s2_poison),
@@ -519,6 +535,20 @@ module hyd_slice
     );
   end
 
+  // Bank boundary
+  // A bank's issue stage and S1 see nothing of the other bank in the same cycle
+  // but flops. The shared MSHR and write-back pools split their last entry by
+  // hints that each bank registers a cycle ahead (a superset of what it will
+  // ask for), and an MSHR's release goes only to the bank of its line, which is
+  // the only bank that can wait for it.
+  for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_boundary
+    assign wbb_may_want[bank] = wbb_hint[bank] || pass_valid[bank] ||
+        (walk_valid[bank] && (walk_op[bank] == OpWalk));
+    for (genvar i = 0; i < NumMshrs; i++) begin : gen_release
+      assign bank_release[bank][i] = pass_done[bank] && (pass_done_idx[bank] == MshrIdxWidth'(i));
+    end
+  end
+
   hyd_mshr_file #(
       .Cfg(Cfg)
   ) u_mshr_file (
@@ -529,7 +559,7 @@ module hyd_slice
       .lookup_valid_i(mshr_lookup_valid),
       .lookup_match_o(mshr_lookup_match),
       .lookup_idx_o(mshr_lookup_idx),
-      .alloc_intent_i(alloc_intent),
+      .alloc_intent_i(alloc_hint),
       .free_ok_o(free_ok),
       .free_idx_o(free_idx),
       .reserved_i(mshr_reserved),
@@ -599,7 +629,7 @@ module hyd_slice
       .copy_data_o(copy_data),
       .copy_poison_o(copy_poison),
       .reserve_i(wbb_reserve),
-      .wants_i(wbb_want),
+      .wants_i(wbb_may_want),
       .reserve_ok_o(wbb_reserve_ok),
       .spare_ok_o(wbb_spare_ok),
       .pass_end_i(wbb_pass_end),
@@ -721,6 +751,16 @@ module hyd_slice
   else $error("hyd_slice: request before initialization finished");
   assert property (wb_done_valid_i |-> !$isunknown(wb_done_i))
   else $error("hyd_slice: unknown write-back response");
+  for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_boundary_assert
+    assert property (wbb_want[bank] |-> wbb_may_want[bank])
+    else $error("hyd_slice: bank %0d asked for a write-back entry without its hint", bank);
+    assert property (alloc_intent[bank] |-> alloc_hint[bank])
+    else $error("hyd_slice: bank %0d asked for a free MSHR without its hint", bank);
+    // The release of an MSHR reaches its own bank in the cycle of the pass
+    assert property (mshr_release == (bank_release[0] | bank_release[1]))
+    else $error("hyd_slice: MSHR release lost at the bank boundary");
+  end
+
   assert property (!$isunknown(power_fail_i))
   else $error("hyd_slice: unknown power-fail input");
 `endif

@@ -1,8 +1,8 @@
 // Tag pipeline of one bank, S0 and S1, with the tag RAM and the line state
 //
-// S0 reads the tag RAM and the line state and presents the line to the MSHR and
-// write-back CAMs. S1 checks parity, compares all ways and settles the
-// operation once: hit, merge, allocate, wait or retry for a request, the victim
+// S0 reads the tag RAM and the line state. S1 presents the line to the MSHR and
+// write-back CAMs, checks parity, compares all ways and settles the operation
+// once: hit, merge, allocate, wait or retry for a request, the victim
 // and the install for a fill pass, and the way to clean or invalidate for a
 // walker pass. The dirty decision against the partition's cap is made here.
 // A fill pass takes its MSHR's partition, flags and marks at S0, so its victim
@@ -34,11 +34,13 @@ module hyd_tag_pipe
     output logic                                           s1_ack_release_o,
     output logic                                           s1_token_o,
     input  logic                                           queue_busy_i,
+    input  logic                                           queue_busy_next_i,
     output logic            [           LineAddrWidth-1:0] mshr_lookup_line_o,
     output logic                                           mshr_lookup_valid_o,
     input  logic                                           mshr_lookup_match_i,
     input  logic            [            MshrIdxWidth-1:0] mshr_lookup_idx_i,
     output logic                                           alloc_intent_o,
+    output logic                                           alloc_hint_o,
     input  logic                                           free_ok_i,
     input  logic            [            MshrIdxWidth-1:0] free_idx_i,
     output hyd_mshr_upd_t                                  mshr_upd_o,
@@ -78,6 +80,7 @@ module hyd_tag_pipe
     output logic                                           dirty_clear_o,
     output logic            [$clog2(Cfg.SetsPerSlice)-2:0] dirty_set_o,
     output hyd_stage_t                                     s2_o,
+    output logic                                           s2_data_write_next_o,
     output logic            [           LineMaskWidth-1:0] s2_mask_o,
     output logic            [           LineDataWidth-1:0] s2_data_o,
     output logic            [            WordsPerLine-1:0] s2_poison_o,
@@ -165,9 +168,7 @@ module hyd_tag_pipe
   hyd_op_t s1_q;
   logic [LineMaskWidth-1:0] s1_mask_q;
   logic [LineDataWidth-1:0] s1_data_q;
-  logic s1_mshr_match_q;
-  logic [MshrIdxWidth-1:0] s1_mshr_idx_q;
-  logic [NumWbb-1:0] s1_wbb_match_q;
+  logic s1_alloc_hint_q;
   hyd_walk_scope_t s1_scope_q;
   hyd_pass_view_t s1_pass_view_q;
   hyd_pass_info_t s1_pass_info_q;
@@ -183,6 +184,9 @@ module hyd_tag_pipe
   hyd_way_state_t [NumWays-1:0] s2_state_q;
 
   // S1 signals
+  logic s1_mshr_match;
+  logic [MshrIdxWidth-1:0] s1_mshr_idx;
+  logic [NumWbb-1:0] s1_wbb_match;
   logic s1_is_req;
   logic s1_is_fill;
   logic s1_is_walk;
@@ -211,18 +215,13 @@ module hyd_tag_pipe
   logic [WordsPerLine-1:0] s2_poison_next;
 
   // ---------------------------------------------------------------------------
-  // S0: tag and state read, CAM lookups
+  // S0: tag and state read
   // ---------------------------------------------------------------------------
   logic s0_lookup;
   logic s0_init;
 
   assign s0_lookup = s0_i.valid && (s0_i.op inside {OpRead, OpWrite, OpFill, OpWalk});
-  assign s0_init = s0_i.valid && (s0_i.op == OpInit);
-
-  assign mshr_lookup_line_o = s0_i.line;
-  assign mshr_lookup_valid_o = s0_i.valid && (s0_i.op inside {OpRead, OpWrite});
-  assign wbb_lookup_line_o = s0_i.line;
-  assign wbb_lookup_valid_o = mshr_lookup_valid_o;
+  assign s0_init   = s0_i.valid && (s0_i.op == OpInit);
 
   hyd_tag_arrays #(
       .Cfg(Cfg)
@@ -249,9 +248,7 @@ module hyd_tag_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
-      s1_mshr_match_q <= 1'b0;
-      s1_mshr_idx_q <= '0;
-      s1_wbb_match_q <= '0;
+      s1_alloc_hint_q <= 1'b0;
       s1_pass_view_q <= '0;
       s1_pass_info_q <= '0;
       s1_part_cfg_q <= '0;
@@ -262,9 +259,8 @@ module hyd_tag_pipe
         s1_pass_info_q <= pass_info_i;
         s1_part_cfg_q  <= reg_cfg_i.part[pass_view_i.part];
       end
-      s1_mshr_match_q <= mshr_lookup_valid_o && mshr_lookup_match_i;
-      s1_mshr_idx_q   <= mshr_lookup_idx_i;
-      s1_wbb_match_q  <= wbb_lookup_valid_o ? wbb_lookup_match_i : '0;
+      s1_alloc_hint_q <= s0_i.valid && (s0_i.op inside {OpRead, OpWrite}) && !s0_i.token &&
+          !((s0_i.op == OpRead) && !s0_i.queued && queue_busy_next_i);
     end
   end
 
@@ -277,8 +273,22 @@ module hyd_tag_pipe
   end
 
   // ---------------------------------------------------------------------------
-  // S1: parity, compare, outcome
+  // S1: CAM lookups, parity, compare, outcome
   // ---------------------------------------------------------------------------
+
+  // The MSHR and write-back CAMs take the line from the S1 register, beside
+  // the tag RAM read, rather than from the issue choice. They see the MSHRs and
+  // entries one cycle later than S0 would, which changes nothing for this line:
+  // only operations on its own set, which the set hazard keeps out of S1 and S2
+  // meanwhile, allocate, merge or retire its MSHR or queue it for write-back
+  // in a way that a miss can see.
+  assign mshr_lookup_line_o = s1_q.line;
+  assign mshr_lookup_valid_o = s1_q.valid && (s1_q.op inside {OpRead, OpWrite});
+  assign wbb_lookup_line_o = s1_q.line;
+  assign wbb_lookup_valid_o = mshr_lookup_valid_o;
+  assign s1_mshr_match = mshr_lookup_valid_o && mshr_lookup_match_i;
+  assign s1_mshr_idx = mshr_lookup_idx_i;
+  assign s1_wbb_match = wbb_lookup_valid_o ? wbb_lookup_match_i : '0;
   assign s1_is_req = s1_q.valid && (s1_q.op inside {OpRead, OpWrite});
   assign s1_is_fill = s1_q.valid && (s1_q.op == OpFill);
   assign s1_is_walk = s1_q.valid && (s1_q.op == OpWalk);
@@ -301,7 +311,7 @@ module hyd_tag_pipe
   assign hit_state = state_rdata[hit_way];
 
   // The MSHR view follows the CAM match for a request, the pass index for a fill
-  assign mshr_view_idx_o = s1_is_fill ? s1_q.mshr : s1_mshr_idx_q;
+  assign mshr_view_idx_o = s1_is_fill ? s1_q.mshr : s1_mshr_idx;
 
   assign can_merge = (mshr_view_i.merged < MergeCountWidth'(MaxMerged)) &&
       !(s1_write && mshr_view_i.has_reads);
@@ -329,7 +339,7 @@ module hyd_tag_pipe
       outcome = OutParity;
     end else if (hit_any) begin
       outcome = (hit_write_through && !s1_q.reserved) ? OutRetry : OutHit;
-    end else if (s1_mshr_match_q) begin
+    end else if (s1_mshr_match) begin
       outcome = can_merge ? OutMerge : OutWaitMshr;
     end else if (alloc_ok) begin
       outcome = OutAlloc;
@@ -340,7 +350,12 @@ module hyd_tag_pipe
 
   // Only lookups that may take an MSHR from the free pool ask for one; the
   // reservations read this from flops
-  assign alloc_intent_o = s1_is_req && !s1_mshr_match_q && !s1_q.token && !behind_queue;
+  assign alloc_intent_o = s1_is_req && !s1_mshr_match && !s1_q.token && !behind_queue;
+
+  // The other bank sees only this flop of our S1 when both want the last free
+  // MSHR. It leaves out new reads that go behind the wait queue, but counts
+  // hits and merges, which S1 learns too late.
+  assign alloc_hint_o = s1_alloc_hint_q;
   assign fill_needed = !(s1_write && s1_q.full);
 
   // Fill pass: ways of the owner, dirty decision and victim
@@ -450,7 +465,7 @@ module hyd_tag_pipe
   assign s1_wait_any_o = outcome == OutWaitAny;
   assign s1_wait_mshr_o = outcome == OutWaitMshr;
   assign s1_retry_o = outcome == OutRetry;
-  assign s1_wait_idx_o = s1_mshr_idx_q;
+  assign s1_wait_idx_o = s1_mshr_idx;
   assign s1_rd_release_o = !s1_write && !(outcome inside {OutParity, OutHit});
   assign s1_ack_release_o = s1_write && !s1_accept_o;
   assign s1_token_o = s1_is_req && s1_q.token;
@@ -460,7 +475,7 @@ module hyd_tag_pipe
     mshr_upd_o = '0;
     mshr_upd_o.alloc = s1_is_req && (outcome == OutAlloc);
     mshr_upd_o.merge = s1_is_req && (outcome == OutMerge);
-    mshr_upd_o.idx = s1_mshr_idx_q;
+    mshr_upd_o.idx = s1_mshr_idx;
     if (outcome == OutAlloc) begin
       mshr_upd_o.idx = s1_q.token ? s1_q.mshr : free_idx_i;
     end
@@ -479,7 +494,7 @@ module hyd_tag_pipe
     mshr_upd_o.fill_needed = fill_needed;
     mshr_upd_o.wbb_idx = wbb_youngest_idx_i;
     mshr_upd_o.wbb_seq = wbb_youngest_seq_i;
-    if (fill_needed && (s1_wbb_match_q != '0)) begin
+    if (fill_needed && (s1_wbb_match != '0)) begin
       mshr_upd_o.wbb_copy = wbb_youngest_full_i;
       mshr_upd_o.wbb_wait = !wbb_youngest_full_i;
     end
@@ -487,7 +502,7 @@ module hyd_tag_pipe
     mshr_upd_o.data = s1_data_q;
   end
 
-  assign wbb_s1_match_o = s1_wbb_match_q;
+  assign wbb_s1_match_o = s1_wbb_match;
   assign wbb_copy_set_o = mshr_upd_o.alloc && mshr_upd_o.wbb_copy;
   assign pass_done_o = s1_is_fill;
   assign pass_idx_o = s1_q.mshr;
@@ -670,6 +685,7 @@ module hyd_tag_pipe
   end
 
   assign s2_o = s2_q;
+  assign s2_data_write_next_o = s2_next.valid && s2_next.data_write;
   assign s2_mask_o = s2_mask_q;
   assign s2_data_o = s2_data_q;
   assign s2_poison_o = s2_poison_q;
@@ -681,18 +697,20 @@ module hyd_tag_pipe
   endclocking
   default disable iff (!rst_ni);
 
-  assert property (s1_is_req |-> !(hit_any && s1_mshr_match_q))
+  assert property (s1_is_req |-> !(hit_any && s1_mshr_match))
   else $error("hyd_tag_pipe: line both cached and in an MSHR");
   assert property (s1_is_req |-> $onehot0(hit_vec))
   else $error("hyd_tag_pipe: line cached in two ways");
+  assert property (alloc_intent_o |-> alloc_hint_o)
+  else $error("hyd_tag_pipe: MSHR asked for without the hint");
   assert property (mshr_upd_o.alloc && !s1_q.token |-> free_ok_i)
   else $error("hyd_tag_pipe: allocation without a free MSHR");
-  assert property (s1_is_req && s1_q.token && !parity_any && !hit_any && !s1_mshr_match_q |->
+  assert property (s1_is_req && s1_q.token && !parity_any && !hit_any && !s1_mshr_match |->
                    mshr_upd_o.alloc && (mshr_upd_o.idx == s1_q.mshr))
   else $error("hyd_tag_pipe: lookup with a reserved MSHR missed without taking it");
   assert property (s1_is_req && s1_q.queued |-> !s1_write)
   else $error("hyd_tag_pipe: write from the wait queue");
-  assert property (s1_is_fill |-> !s1_mshr_match_q)
+  assert property (s1_is_fill |-> !s1_mshr_match)
   else $error("hyd_tag_pipe: fill pass matched an MSHR");
   assert property (s1_is_fill && install |-> !hit_any)
   else $error("hyd_tag_pipe: fill of a line already cached");
@@ -714,7 +732,7 @@ module hyd_tag_pipe
                    (s1_pass_view_q.part == mshr_view_i.part) &&
                    (s1_pass_view_q.stash == mshr_view_i.stash))
   else $error("hyd_tag_pipe: MSHR of a fill pass changed between S0 and S1");
-  assert property (s1_is_walk |-> !s1_mshr_match_q)
+  assert property (s1_is_walk |-> !s1_mshr_match)
   else $error("hyd_tag_pipe: walker pass matched an MSHR");
 `endif
 
