@@ -49,7 +49,6 @@ module hyd_bank_issue
     output logic                                                 waiter_valid_o,
     output logic          [       AgeWidth-1:0]                  waiter_age_o,
     output logic                                                 queue_busy_o,
-    output logic                                                 queue_busy_next_o,
     input  logic          [Cfg.NumReqPorts-1:0]                  rd_pop_i,
     input  logic          [Cfg.NumReqPorts-1:0]                  ack_pop_i,
     output hyd_op_t                                              s0_o,
@@ -303,11 +302,6 @@ module hyd_bank_issue
 
   // A new read that misses goes behind the queued ones while any is waiting
   assign queue_busy_o = queue_busy || queue_push;
-
-  // The queue is sure to hold a read in the next cycle unless its head leaves
-  // now, which lets S0 tell the other bank that a new read will not take a
-  // free MSHR
-  assign queue_busy_next_o = queue_busy_o && !(head_leave && outcome_q.accept);
 
   // Slots of the age matrix: every entry, then the queue head
   always_comb begin

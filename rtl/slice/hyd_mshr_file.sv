@@ -144,9 +144,7 @@ module hyd_mshr_file
     end
   end
 
-  // With one MSHR left and both banks asking, the banks take turns. The asks
-  // are each bank's registered hint rather than its S1 decision, so neither
-  // bank's S1 waits for the other's.
+  // With one MSHR left and both banks asking, the banks take turns
   assign free_multi = free_low != free_high;
   assign free_ok_o[0] = free_any && (free_multi || !alloc_intent_i[1] || !alloc_priority_q);
   assign free_ok_o[1] = free_any && (free_multi || !alloc_intent_i[0] || alloc_priority_q);

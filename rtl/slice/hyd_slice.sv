@@ -123,7 +123,6 @@ module hyd_slice
   logic [BanksPerSlice-1:0] mshr_lookup_match;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] mshr_lookup_idx;
   logic [BanksPerSlice-1:0] alloc_intent;
-  logic [BanksPerSlice-1:0] alloc_hint;
   logic [BanksPerSlice-1:0] free_ok;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] free_idx;
   logic [NumMshrs-1:0] mshr_free;
@@ -360,7 +359,6 @@ module hyd_slice
     logic s1_ack_release;
     logic s1_token;
     logic queue_busy;
-    logic queue_busy_next;
     logic [NumPorts-1:0][NumReqKinds-1:0] bank_credit;
     hyd_stage_t s2_stage;
     logic s2_data_write_next;
@@ -406,7 +404,6 @@ module hyd_slice
         .waiter_valid_o(waiter_valid[bank]),
         .waiter_age_o(waiter_age[bank]),
         .queue_busy_o(queue_busy),
-        .queue_busy_next_o(queue_busy_next),
         .rd_pop_i(bank_rd_pop[bank]),
         .ack_pop_i(bank_ack_pop[bank]),
         .s0_o(s0_op),
@@ -452,13 +449,11 @@ module hyd_slice
         .s1_ack_release_o(s1_ack_release),
         .s1_token_o(s1_token),
         .queue_busy_i(queue_busy),
-        .queue_busy_next_i(queue_busy_next),
         .mshr_lookup_line_o(mshr_lookup_line[bank]),
         .mshr_lookup_valid_o(mshr_lookup_valid[bank]),
         .mshr_lookup_match_i(mshr_lookup_match[bank]),
         .mshr_lookup_idx_i(mshr_lookup_idx[bank]),
         .alloc_intent_o(alloc_intent[bank]),
-        .alloc_hint_o(alloc_hint[bank]),
         .free_ok_i(free_ok[bank]),
         .free_idx_i(free_idx[bank]),
         .mshr_upd_o(mshr_upd[bank]),
@@ -536,11 +531,11 @@ module hyd_slice
   end
 
   // Bank boundary
-  // A bank's issue stage and S1 see nothing of the other bank in the same cycle
-  // but flops. The shared MSHR and write-back pools split their last entry by
-  // hints that each bank registers a cycle ahead (a superset of what it will
-  // ask for), and an MSHR's release goes only to the bank of its line, which is
-  // the only bank that can wait for it.
+  // Neither bank's issue stage sees the other bank's choice of the same cycle.
+  // The write-back buffer splits its last entry by hints that each bank
+  // registers a cycle ahead (a superset of what it will ask for), and an
+  // MSHR's release goes only to the bank of its line, which is the only bank
+  // that can wait for it.
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_boundary
     assign wbb_may_want[bank] = wbb_hint[bank] || pass_valid[bank] ||
         (walk_valid[bank] && (walk_op[bank] == OpWalk));
@@ -559,7 +554,7 @@ module hyd_slice
       .lookup_valid_i(mshr_lookup_valid),
       .lookup_match_o(mshr_lookup_match),
       .lookup_idx_o(mshr_lookup_idx),
-      .alloc_intent_i(alloc_hint),
+      .alloc_intent_i(alloc_intent),
       .free_ok_o(free_ok),
       .free_idx_o(free_idx),
       .reserved_i(mshr_reserved),
@@ -754,8 +749,6 @@ module hyd_slice
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_boundary_assert
     assert property (wbb_want[bank] |-> wbb_may_want[bank])
     else $error("hyd_slice: bank %0d asked for a write-back entry without its hint", bank);
-    assert property (alloc_intent[bank] |-> alloc_hint[bank])
-    else $error("hyd_slice: bank %0d asked for a free MSHR without its hint", bank);
     // The release of an MSHR reaches its own bank in the cycle of the pass
     assert property (mshr_release == (bank_release[0] | bank_release[1]))
     else $error("hyd_slice: MSHR release lost at the bank boundary");

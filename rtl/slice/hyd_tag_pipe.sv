@@ -34,13 +34,11 @@ module hyd_tag_pipe
     output logic                                           s1_ack_release_o,
     output logic                                           s1_token_o,
     input  logic                                           queue_busy_i,
-    input  logic                                           queue_busy_next_i,
     output logic            [           LineAddrWidth-1:0] mshr_lookup_line_o,
     output logic                                           mshr_lookup_valid_o,
     input  logic                                           mshr_lookup_match_i,
     input  logic            [            MshrIdxWidth-1:0] mshr_lookup_idx_i,
     output logic                                           alloc_intent_o,
-    output logic                                           alloc_hint_o,
     input  logic                                           free_ok_i,
     input  logic            [            MshrIdxWidth-1:0] free_idx_i,
     output hyd_mshr_upd_t                                  mshr_upd_o,
@@ -168,7 +166,6 @@ module hyd_tag_pipe
   hyd_op_t s1_q;
   logic [LineMaskWidth-1:0] s1_mask_q;
   logic [LineDataWidth-1:0] s1_data_q;
-  logic s1_alloc_hint_q;
   hyd_walk_scope_t s1_scope_q;
   hyd_pass_view_t s1_pass_view_q;
   hyd_pass_info_t s1_pass_info_q;
@@ -248,7 +245,6 @@ module hyd_tag_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
-      s1_alloc_hint_q <= 1'b0;
       s1_pass_view_q <= '0;
       s1_pass_info_q <= '0;
       s1_part_cfg_q <= '0;
@@ -259,8 +255,6 @@ module hyd_tag_pipe
         s1_pass_info_q <= pass_info_i;
         s1_part_cfg_q  <= reg_cfg_i.part[pass_view_i.part];
       end
-      s1_alloc_hint_q <= s0_i.valid && (s0_i.op inside {OpRead, OpWrite}) && !s0_i.token &&
-          !((s0_i.op == OpRead) && !s0_i.queued && queue_busy_next_i);
     end
   end
 
@@ -352,10 +346,6 @@ module hyd_tag_pipe
   // reservations read this from flops
   assign alloc_intent_o = s1_is_req && !s1_mshr_match && !s1_q.token && !behind_queue;
 
-  // The other bank sees only this flop of our S1 when both want the last free
-  // MSHR. It leaves out new reads that go behind the wait queue, but counts
-  // hits and merges, which S1 learns too late.
-  assign alloc_hint_o = s1_alloc_hint_q;
   assign fill_needed = !(s1_write && s1_q.full);
 
   // Fill pass: ways of the owner, dirty decision and victim
@@ -701,8 +691,6 @@ module hyd_tag_pipe
   else $error("hyd_tag_pipe: line both cached and in an MSHR");
   assert property (s1_is_req |-> $onehot0(hit_vec))
   else $error("hyd_tag_pipe: line cached in two ways");
-  assert property (alloc_intent_o |-> alloc_hint_o)
-  else $error("hyd_tag_pipe: MSHR asked for without the hint");
   assert property (mshr_upd_o.alloc && !s1_q.token |-> free_ok_i)
   else $error("hyd_tag_pipe: allocation without a free MSHR");
   assert property (s1_is_req && s1_q.token && !parity_any && !hit_any && !s1_mshr_match |->
