@@ -51,8 +51,8 @@ banks share the miss handling::
      | bank 0 (even sets)       |   | bank 1 (odd sets)        |
      | request buffers, 4/port  |   | request buffers, 4/port  |
      | issue <- fill, walker    |   | issue <- fill, walker    |
-     | S0 tag, state, CAMs      |   | S0                       |
-     | S1 compare, outcome      |   | S1                       |
+     | S0 tag, state            |   | S0                       |
+     | S1 CAMs, tags, outcome   |   | S1                       |
      | S2 data read or write    |   | S2                       |
      | S3 SECDED, merge, to WBB |   | S3                       |
      | S4 response, merge write |   | S4                       |
@@ -161,8 +161,8 @@ the units beside the request path.
      - Read wait queue of one bank.
    * - ``hyd_tag_pipe``
      - ``rtl/slice/hyd_tag_pipe.sv``
-     - S0 and S1 of one bank. Tag and state read, CAM lookups, parity,
-       compare, outcome, dirty decision, tag and state writes at S2.
+     - S0 and S1 of one bank. Tag and state read, CAM lookups at S1,
+       parity, compare, outcome, dirty decision, tag and state writes at S2.
    * - ``hyd_tag_arrays``
      - ``rtl/slice/hyd_tag_arrays.sv``
      - Tag RAM and line-state array of one bank.
@@ -557,8 +557,10 @@ another operation is in S2.
 Fill passes, walker visits and writes that may be written through reserve a
 write-back buffer entry at issue. A write reserves one during a FLUSH_ALL,
 when its partition is at its cap, or when S1 has sent it back for lacking
-one. The entry is used or released at S3. Bank 1 gets an entry in the same
-cycle as bank 0 only when two are free. During a software FLUSH_ALL the
+one. The entry is used or released at S3. When one entry is left and both
+banks may want it, it goes to the bank holding the turn, and the turn passes
+(see the bank boundary below). A write that arrives needing an entry waits
+one cycle in its buffer before it can issue. During a software FLUSH_ALL the
 walker takes at least every second freed entry, and after a power failure it
 has first claim on every freed entry, so continuing writes cannot starve the
 flush. The walker also gets one issue cycle in four while an operation runs
@@ -616,11 +618,22 @@ A bank with reads in its queue is not idle for the bank map drain.
 Tag pipeline
 ~~~~~~~~~~~~
 
-S0 reads the tag RAM and the line state of the set and presents the line to
-the MSHR and write-back buffer CAMs, which take one lookup per bank per cycle
-and register their result for S1. In S1 the tags and the line state are
-checked for parity and the tag is compared in all ways. The operation is then
-settled once.
+S0 reads the tag RAM and the line state of the set. In S1 the line in the S1
+register is presented to the MSHR and write-back buffer CAMs, which take one
+lookup per bank per cycle, while the tags and the line state are checked for
+parity and the tag is compared in all ways. The operation is then settled
+once.
+
+The CAMs see the MSHRs and write-back entries as they are in S1, one cycle
+later than the tag and state read. For the line of the lookup nothing can
+change in that cycle. Only an operation on the same line allocates, merges
+into or retires its MSHR, or queues the line as a dirty victim or a cleaned
+line, and such an operation is in the same set, which the set hazard keeps
+out of the pipeline until its last array write. A write hit that is written
+through reaches the write-back buffer at S3, after its set is free again,
+but the line stays cached and a later lookup hits. An entry that is handed
+to the memory port in that cycle drops out of the compare, and the memory
+port's tracker then holds the fill until the entry's B.
 
 .. list-table::
    :header-rows: 1
@@ -663,7 +676,8 @@ settled once.
 An MSHR can't take a write while it holds reads, because those reads must see
 the line as it was before the write. It takes at most four merged requests
 besides the primary one. With one unreserved MSHR left and both banks
-allocating, the banks take turns. Lookups compare all 16 ways whatever the partition, so one
+allocating, the banks take turns. Lookups compare all 16 ways whatever the
+partition, so one
 address is never cached twice. A write hit on a clean line asks the partition
 counters for a dirty grant in S1, and a fill pass with written bytes does the
 same.
@@ -1082,7 +1096,7 @@ that edge.
      - Issue in the arrival cycle, S0 tag and state read.
    * - 4
      - slice
-     - S1 compare.
+     - S1 CAM lookups and compare.
    * - 5
      - slice
      - S2 data read.
@@ -1198,14 +1212,108 @@ Timing
 
 Each pipeline stage holds one RAM access or about two 32-bit adds of logic at
 the slow corner (2.5 ns). The CAMs start from flops. The MSHR and write-back
-CAMs take the S0 line and register their match for S1, and the MSHR index is
-an OR of the hits because a line is in one MSHR at most. The tracker compare
+CAMs take the line from the S1 register, and the MSHR index is an OR of the
+hits because a line is in one MSHR at most. S0 is the issue choice followed
+by the tag RAM address, and the line of the chosen operation is an AND-OR of
+the one-hot choice rather than a read by slot number. The tracker compare
 runs from the fill intake register, and the window match from the AR register
 or the collector's line address. The same-ID check compares the AR register's
 hashed line with the 64 tails of the reorder entries beside the window match,
 and the response return compares the stamps of at most four offered lines. The free entries of the reorder buffer, the
 write tracking entries and the memory port's tracker are found one cycle
-ahead.
+ahead. The maintenance controller drives the held writes, the walker's slot
+and its claim on the write-back buffer from flops loaded with their next
+values, with one gate for the flush release and the cap flag.
+
+``make synth`` gives these figures, the synthesis estimate of the layout at
+the slow corner against the 2.5 ns clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Slack
+     - Cells
+     - Flops
+     - Latest path
+   * - array
+     - 68 ps
+     - 1,915,448
+     - 388,462
+     - read splitter of a requester port to its reorder buffer's free entry
+   * - edge
+     - 21 ps
+     - 906,629
+     - 184,426
+     - tag RAM output of a bank through S1 to its line-state write
+
+Before the CAMs moved to S1 the array build missed by 251 ps. Its latest path
+ran from the maintenance controller through the issue choice into the S0
+MSHR CAM.
+
+Bank boundary
+~~~~~~~~~~~~~
+
+The two banks of a slice are placed apart, so what one bank decides in a
+cycle should reach the other bank's issue stage or S1 only through a flop.
+The table lists the signals that cross and how.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Crosses as
+   * - write-back entry hint
+     - issue stage, write-back reservation of the other bank
+     - a flop set while the bank holds or receives a write entry, ORed with
+       the offered fill pass and the waiting walker visit, which are flops
+       of the MSHR file and the walker
+   * - MSHR release
+     - fill pass at S1, request buffers
+     - not at all, because only the bank of a line can wait for its MSHR
+   * - array write, for error injection
+     - data pipeline of bank 0, injection of bank 1
+     - a flop loaded from the next S2 to S4 writes
+   * - MSHR allocation intent
+     - S1, free-MSHR split of the other bank's S1
+     - not registered, see below
+   * - dirty and stash requests
+     - S1, grants of the partition counters to the other bank's S1
+     - not registered, see below
+
+The write-back buffer splits its last entry by the hints. Each bank
+registers its hint one cycle ahead, and the hint covers every request that
+may ask in the next cycle, because a write that arrives needing an entry
+waits one cycle in its buffer. When both hints are set and one entry is
+left, it goes to the bank holding the turn, and the turn passes. A hint that
+turns out unused only costs the other bank that cycle. No register delays
+what one bank sees of the other's MSHRs and write-back entries, because the
+CAMs read every entry from flops that hold all entries made up to the cycle
+before. Assertions check the boundary: in ``hyd_slice`` no bank asks for a
+write-back entry without its hint, and in ``hyd_mshr_file`` no allocation
+finds its line already in an MSHR and every fill pass is done by the bank
+of its line.
+
+Two paths still cross in S1. The free MSHR pool is split by both banks'
+allocation intents of the same cycle, which now include the S1 MSHR CAM. A
+registered hint from S0 can't see that CAM, so it counts every lookup that
+merges into an MSHR, and the refusals that it causes put reads into the wait
+queue. With such a hint ``make test-run-load_80.1.known BUILD=edge``
+measured a worst miss-heavy hit wait of 122 cycles instead of 91 (89
+instead of 97 on the array build), so the split was left as it was. The
+partition counters likewise compare the dirty and stash requests of both
+banks when two ask for the last line of one partition. Neither is the
+latest path that ``make synth`` reports for either build (see the table
+above).
+
+Each slice keeps its own copy of the partition settings, the bank map and
+the flush release, and each bank its own copy of the cap flags. The copies
+are equal, and an attribute keeps synthesis from joining them, because a
+joined copy would drive the S1 logic of the other slices across the die. For
+the same reason the crossbar holds the request fields that issue decides on
+in the arrival cycle once per slice, while the line data and byte mask are
+held once per port.
 
 Protocol models
 ---------------
