@@ -56,6 +56,7 @@ module hyd_wait_queue_prop #(
   logic push;
   logic requeue;
   logic busy;
+  logic next_pending;
 
   always_comb begin
     push_entry = '0;
@@ -90,6 +91,7 @@ module hyd_wait_queue_prop #(
       .head_leave_i   (head_leave),
       .head_load_o    (),
       .head_load_age_o(),
+      .next_pending_o (next_pending),
       .busy_o         (busy)
   );
 
@@ -214,6 +216,7 @@ module hyd_wait_queue_prop #(
   logic ready_ok;
   logic bound_ok;
   logic idle_ok;
+  logic pending_ok;
 
   assign order_ok = !head_valid || (count_q != '0 && head_name == names_q[0] &&
       head.wait_any == any_q[0] && (head.wait_any || head.wait_idx == idx_q[0]));
@@ -223,6 +226,7 @@ module hyd_wait_queue_prop #(
   assign ready_ok = !(head_valid && (head.wait_any || !mshr_full_i[head.wait_idx])) || head_ready_o;
   assign bound_ok = reserved_wait_q <= (WaitWidth + 1)'(IssueBound + HeadLoad);
   assign idle_ok = busy == (count_q != '0);
+  assign pending_ok = next_pending == (inflight_q && count_q > CountWidth'(1));
 
   // Legal stimulus: fresh names, one S1 push per cycle, MSHR indices in range,
   // and issue of an eligible head only, within the bound
@@ -250,6 +254,7 @@ module hyd_wait_queue_prop #(
       assert (ready_ok);
       assert (bound_ok);
       assert (idle_ok);
+      assert (pending_ok);
     end
   end
 `else
@@ -274,6 +279,8 @@ module hyd_wait_queue_prop #(
   else $error("reserved head read %0d waited %0d cycles", names_q[0], reserved_wait_q);
   assert property (busy == (count_q != '0))
   else $error("busy %0b with %0d reads waiting", busy, count_q);
+  assert property (next_pending == (inflight_q && count_q > CountWidth'(1)))
+  else $error("next read pending %0b with %0d reads waiting", next_pending, count_q);
 `endif
 
 endmodule

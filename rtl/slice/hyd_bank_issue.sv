@@ -5,9 +5,10 @@
 // with the walker in its guaranteed slots and otherwise behind the requests.
 // Age order comes from a matrix that is set as a request lands, from the port's
 // handshake stamps. A read that S1 can't give an MSHR or a merge slot moves to
-// the wait queue. A waiter for any MSHR issues only with the MSHR reserved for
-// its bank, and operations that may write a line into the write-back buffer
-// reserve an entry there at issue.
+// the wait queue. A waiter for any MSHR issues with the MSHR reserved for its
+// bank, or a queue head takes an unreserved one while the reservations allow
+// it. Operations that may write a line into the write-back buffer reserve an
+// entry there at issue.
 module hyd_bank_issue
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -45,8 +46,11 @@ module hyd_bank_issue
     input  logic                                                 token_valid_i,
     input  logic          [   MshrIdxWidth-1:0]                  token_idx_i,
     output logic                                                 token_done_o,
+    input  logic                                                 head_take_ok_i,
+    input  logic                                                 pool_closed_i,
     output logic                                                 waiter_valid_o,
     output logic          [       AgeWidth-1:0]                  waiter_age_o,
+    output logic                                                 waiting_o,
     output logic                                                 queue_busy_o,
     input  logic          [Cfg.NumReqPorts-1:0]                  rd_pop_i,
     input  logic          [Cfg.NumReqPorts-1:0]                  ack_pop_i,
@@ -162,6 +166,7 @@ module hyd_bank_issue
   logic head_leave;
   logic head_load;
   logic [AgeWidth-1:0] head_load_age;
+  logic head_next_pending;
   logic queue_busy;
 
   // Issue state
@@ -174,7 +179,9 @@ module hyd_bank_issue
   logic token_spent_q;
   logic waiter_valid_q;
   logic [AgeWidth-1:0] waiter_age_q;
-  logic [AgeWidth-1:0] oldest_age;
+  logic waiting_q;
+  logic [AgeWidth-1:0] report_age;
+  logic report_valid;
   logic [WalkWaitWidth-1:0] walk_wait_q;
 
   logic [NumSlots-1:0] slot_stored;
@@ -185,12 +192,15 @@ module hyd_bank_issue
   logic [NumSlots-1:0] slot_reserve;
   logic [NumSlots-1:0] waiter;
   logic [NumSlots-1:0] oldest_waiter;
+  logic [NumSlots-1:0] second_waiter;
+  logic [NumSlots-1:0][NumSlots-1:0] waiters_ahead;
   logic [NumSlots-1:0] candidate;
   logic [NumSlots-1:0] eligible;
   logic [NumSlots-1:0] pick_stored;
   logic [NumSlots-1:0] pick_arrival;
   logic [NumSlots-1:0] pick;
   logic token_usable;
+  logic head_take;
   logic fill_candidate;
   logic walk_candidate;
   logic fill_eligible;
@@ -294,11 +304,15 @@ module hyd_bank_issue
       .head_leave_i(head_leave),
       .head_load_o(head_load),
       .head_load_age_o(head_load_age),
+      .next_pending_o(head_next_pending),
       .busy_o(queue_busy)
   );
 
-  // A new read that misses goes behind the queued ones while any is waiting
-  assign queue_busy_o = queue_busy || queue_push;
+  // A new read that misses goes behind the queued ones while any is waiting.
+  // While the pool is closed, a new read or write in S1 that misses waits for
+  // a reservation as well.
+  assign queue_busy_o = pool_closed_i ||
+      ((hazard_q[1].op != OpWrite) && (queue_busy || queue_push));
 
   // Slots of the age matrix: every entry, then the queue head
   always_comb begin
@@ -371,15 +385,27 @@ module hyd_bank_issue
     for (int unsigned i = 0; i < NumEntries; i++) begin
       waiter[i] = entry_valid[i] && entry_wait_any[i] && !entry_inflight[i] && !hold_writes_i;
     end
-    waiter[HeadSlot] = head_valid && head.wait_any;
+    // While the head is in flight, its slot keeps the queue's place for the
+    // read that follows it. Otherwise a younger write would take the MSHR in
+    // the two cycles before the next head shows.
+    waiter[HeadSlot] = (head_valid && head.wait_any) || head_next_pending;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      automatic logic [NumSlots-1:0] older_waiters;
       for (int unsigned other = 0; other < NumSlots; other++) begin
-        older_waiters[other] = waiter[other] && older_q[other][slot];
+        waiters_ahead[slot][other] = waiter[other] && older_q[other][slot];
       end
-      oldest_waiter[slot] = waiter[slot] && (older_waiters == '0);
+      oldest_waiter[slot] = waiter[slot] && (waiters_ahead[slot] == '0);
+    end
+
+    // The next waiter has only the oldest ahead of it
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      second_waiter[slot] = waiter[slot] && !oldest_waiter[slot] &&
+          ((waiters_ahead[slot] & ~oldest_waiter) == '0);
     end
   end
+
+  // Without a usable reservation the head may take an unreserved MSHR, once the
+  // reservations have found it the oldest waiter left without one
+  assign head_take = head.wait_any && oldest_waiter[HeadSlot] && !token_usable && head_take_ok_i;
 
   // Array reservations by the operations in flight
   assign tag_busy = hazard_q[2].valid && (hazard_q[2].op == OpFill);
@@ -407,7 +433,7 @@ module hyd_bank_issue
           !(slot_write[i] && hold_writes_i) && !set_busy(hazard_q, bank_set(slot_line[i]));
     end
     candidate[HeadSlot] = init_done_i && head_ready &&
-        (!head.wait_any || (token_usable && oldest_waiter[HeadSlot])) &&
+        (!head.wait_any || (token_usable && oldest_waiter[HeadSlot]) || head_take) &&
         (rd_credit_q[head.port] != '0) && !tag_busy && !data2_busy &&
         !set_busy(hazard_q, bank_set(head.line));
     fill_candidate = init_done_i && fill_valid_i && !fill_hold_i && !tag_busy && !data2_busy &&
@@ -492,7 +518,7 @@ module hyd_bank_issue
   assign issue_write = slot_write[issue_slot];
   assign issue_entry_idx = EntryIdxWidth'(issue_slot);
   assign issue_port = pick[HeadSlot] ? head.port : entry_view[issue_entry_idx].port;
-  assign issue_token = issue_request && (pick & oldest_waiter) != '0;
+  assign issue_token = issue_request && token_usable && (pick & oldest_waiter) != '0;
 
   always_comb begin
     s0_o = '0;
@@ -553,15 +579,18 @@ module hyd_bank_issue
 
   assign wbb_reserve_o = s0_o.valid && s0_o.reserved;
 
-  // The reservation ends with the lookup that used it, or goes back when no
-  // waiter is left to use it
-  assign token_done_o  = (outcome_q.valid && outcome_q.token) || (token_usable && (waiter == '0));
+  // The reservation ends in the cycle after its lookup issues, while that
+  // lookup is in S1, or goes back when no waiter is left to use it
+  assign token_done_o  = token_spent_q || (token_usable && (waiter == '0));
 
+  // Report the oldest waiter that the reservation does not cover
   always_comb begin
-    oldest_age = '0;
+    report_valid = '0;
+    report_age   = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (oldest_waiter[slot]) begin
-        oldest_age = oldest_age | slot_age[slot];
+      if (token_usable ? second_waiter[slot] : oldest_waiter[slot]) begin
+        report_valid = 1'b1;
+        report_age   = report_age | slot_age[slot];
       end
     end
   end
@@ -575,6 +604,7 @@ module hyd_bank_issue
       token_spent_q <= 1'b0;
       waiter_valid_q <= 1'b0;
       waiter_age_q <= '0;
+      waiting_q <= 1'b0;
       walk_wait_q <= '0;
     end else begin
       hazard_q[1] <= issue_hazard;
@@ -599,8 +629,9 @@ module hyd_bank_issue
       end else if (issue_token) begin
         token_spent_q <= 1'b1;
       end
-      waiter_valid_q <= waiter != '0;
-      waiter_age_q   <= oldest_age;
+      waiter_valid_q <= report_valid;
+      waiter_age_q   <= report_age;
+      waiting_q      <= queue_busy || (waiter != '0);
       if (walk_issue_o || !walk_eligible) begin
         walk_wait_q <= '0;
       end else if (!walk_aged) begin
@@ -634,6 +665,7 @@ module hyd_bank_issue
 
   assign waiter_valid_o = waiter_valid_q;
   assign waiter_age_o = waiter_age_q;
+  assign waiting_o = waiting_q;
   assign idle_o = entry_idle && !queue_busy && !hazard_q[1].valid && !hazard_q[2].valid &&
       !hazard_q[3].valid && !hazard_q[4].valid;
 
@@ -674,6 +706,12 @@ module hyd_bank_issue
   else $error("hyd_bank_issue: reservation used by a request that does not wait for it");
   assert property (issue_token |=> token_spent_q)
   else $error("hyd_bank_issue: reservation used twice");
+  assert property (outcome_q.valid && outcome_q.token |-> $past(token_spent_q))
+  else $error("hyd_bank_issue: reservation ended before its lookup left S1");
+  assert property (head_issue && head.wait_any && !issue_token |-> ##2 !outcome_q.wait_any)
+  else $error("hyd_bank_issue: head that took an unreserved MSHR found none");
+  assert property (waiter != '0 && !token_usable |-> report_valid)
+  else $error("hyd_bank_issue: waiter left out of the report");
   // Stamps held past their window leave the matrix without an order, and the
   // bank would sit on its reservation with no waiter allowed to use it
   assert property (waiter != '0 |-> $onehot(oldest_waiter))

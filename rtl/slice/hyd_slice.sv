@@ -130,6 +130,9 @@ module hyd_slice
   logic [BanksPerSlice-1:0] token_done;
   logic [BanksPerSlice-1:0] waiter_valid;
   logic [BanksPerSlice-1:0][AgeWidth-1:0] waiter_age;
+  logic [BanksPerSlice-1:0] bank_waiting;
+  logic [BanksPerSlice-1:0] head_take_ok;
+  logic pool_closed;
   hyd_mshr_upd_t [BanksPerSlice-1:0] mshr_upd;
   logic [BanksPerSlice-1:0][MshrIdxWidth-1:0] mshr_view_idx;
   hyd_mshr_view_t [BanksPerSlice-1:0] mshr_view;
@@ -392,8 +395,11 @@ module hyd_slice
         .token_valid_i(token_valid[bank]),
         .token_idx_i(token_idx[bank]),
         .token_done_o(token_done[bank]),
+        .head_take_ok_i(head_take_ok[bank]),
+        .pool_closed_i(pool_closed),
         .waiter_valid_o(waiter_valid[bank]),
         .waiter_age_o(waiter_age[bank]),
+        .waiting_o(bank_waiting[bank]),
         .queue_busy_o(queue_busy),
         .rd_pop_i(bank_rd_pop[bank]),
         .ack_pop_i(bank_ack_pop[bank]),
@@ -571,13 +577,16 @@ module hyd_slice
       .rst_ni(rst_ni),
       .waiter_valid_i(waiter_valid),
       .waiter_age_i(waiter_age),
+      .waiting_i(bank_waiting),
       .done_i(token_done),
       .free_i(mshr_free),
       .pool_intent_i(alloc_intent),
       .pool_idx_i(free_idx),
       .token_valid_o(token_valid),
       .token_idx_o(token_idx),
-      .reserved_o(mshr_reserved)
+      .reserved_o(mshr_reserved),
+      .head_take_ok_o(head_take_ok),
+      .pool_closed_o(pool_closed)
   );
 
   hyd_wbb #(

@@ -25,6 +25,7 @@ module hyd_wait_queue
     input  logic                               head_leave_i,
     output logic                               head_load_o,
     output logic            [    AgeWidth-1:0] head_load_age_o,
+    output logic                               next_pending_o,
     output logic                               busy_o
 );
 
@@ -169,6 +170,9 @@ module hyd_wait_queue
   assign head_o = head_q;
   assign head_ready_o = head_valid_o && (head_q.wait_any || !mshr_full_i[head_q.wait_idx]);
   assign busy_o = head_valid_q || others_waiting;
+
+  // The head is in flight and another read will take its place
+  assign next_pending_o = head_valid_q && head_inflight_q && others_waiting;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
