@@ -308,11 +308,9 @@ module hyd_bank_issue
       .busy_o(queue_busy)
   );
 
-  // A new read that misses goes behind the queued ones while any is waiting.
-  // While the pool is closed, a new read or write in S1 that misses waits for
-  // a reservation as well.
-  assign queue_busy_o = pool_closed_i ||
-      ((hazard_q[1].op != OpWrite) && (queue_busy || queue_push));
+  // A new read that misses goes behind the queued ones while any is waiting,
+  // and while the pool is closed
+  assign queue_busy_o = pool_closed_i || queue_busy || queue_push;
 
   // Slots of the age matrix: every entry, then the queue head
   always_comb begin

@@ -315,14 +315,14 @@ module hyd_tag_pipe
   assign hit_dirtying = s1_is_req && s1_write && hit_any && !parity_any && !hit_state.dirty;
   assign hit_write_through = hit_dirtying && !dirty_grant_i;
 
-  // A lookup issued with a reserved MSHR allocates that one. A new request that
-  // needs an MSHR while others wait goes in behind them, and the queue's own
-  // head is exempt. The issue stage says when a write must wait.
+  // A lookup issued with a reserved MSHR allocates that one. A new read that
+  // needs an MSHR while reads wait in the queue goes in behind them, and the
+  // queue's own head is exempt.
   logic alloc_ok;
   logic behind_queue;
 
   assign alloc_ok = s1_q.token || (free_ok_i && !behind_queue);
-  assign behind_queue = !s1_q.queued && queue_busy_i;
+  assign behind_queue = !s1_write && !s1_q.queued && queue_busy_i;
 
   always_comb begin
     if (parity_any) begin
