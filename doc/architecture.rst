@@ -591,8 +591,8 @@ it waits for:
      - The head may issue when
      - Otherwise
    * - any MSHR
-     - its bank holds a reserved MSHR and the head is the bank's oldest
-       waiter
+     - it is the bank's oldest waiter, and its bank holds a reserved MSHR or
+       the reservations let it take an unreserved one
      - it stays at the head
    * - merge slot of MSHR m
      - m has stopped matching lookups or freed
@@ -600,16 +600,71 @@ it waits for:
 
 A freed MSHR is reserved for exactly one waiter, so no lookup is lost to a
 race for it. The waiters of a bank are its queue head and its write entries
-that wait for any MSHR. Each bank reports the stamp of its oldest waiter
-through a register, and ``hyd_mshr_reserve`` reserves a free MSHR for the
-bank with the older waiter, one reservation per cycle and one per bank at a
-time. A bank that holds a reservation reports its next waiter, so a younger
-waiter of the other bank never takes an MSHR ahead of it. The bank issues its oldest waiter once with that MSHR's index, and S1 allocates
-exactly that MSHR if the line still misses. The reservation ends when that
-lookup is settled, whatever its outcome, or when the bank has no waiter left.
+that wait for any MSHR, ordered by the bank's age matrix. While the head is in
+flight and more reads wait behind it, the head's slot still counts as a waiter
+and keeps the queue's place, because otherwise a younger write would take the
+MSHR in the two cycles before the next head shows.
+
+Each bank reports through a register the stamp of its oldest waiter that its
+reservation does not cover, which is the second oldest while it holds one.
+``hyd_mshr_reserve`` puts the two reports in order, equal stamps going to bank
+0, and reserves the lowest free MSHR for the first bank and, when another one
+is free, the highest for the second. A bank holds one reservation at a time
+and issues its oldest waiter once with the reserved index. S1 allocates
+exactly that MSHR if the line still misses. The reservation ends in the cycle
+after the lookup issues, while the lookup is in S1, and the next one can be
+handed over in that same cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Bank
+     - ``hyd_mshr_reserve``
+   * - t
+     - issues waiter A with MSHR 5, reports waiter B
+     -
+   * - t+1
+     - A allocates MSHR 5 in S1, the reservation ends
+     - reserves MSHR 9 for B
+   * - t+2
+     - issues B with MSHR 9
+     -
+
+A bank can therefore issue a reserved lookup every second cycle. If the line
+of a reserved lookup hits or merges instead, its MSHR is free again in the
+cycle after S1 and goes to the next oldest waiter. A reservation also ends
+when its bank has no waiter left.
+
 Reserved MSHRs are kept out of the free pool that other misses allocate from,
 and a reservation never takes an MSHR that S1 may allocate in the same cycle.
-Writes held by a FLUSH_ALL do not count as waiters.
+While either bank has reads in its queue or any waiter, and fewer than eight
+free MSHRs are left unreserved, the pool is closed to new reads. A new read of
+either bank that misses then joins its bank's queue, so it can't take an MSHR
+ahead of an older waiter in the other bank. New writes still allocate from the
+pool. A copy that held new writes back as well made more of them look up
+twice, and its worst miss-heavy hit wait in ``make test-run-load_80.1.known
+BUILD=array`` was 118 cycles against 111 with writes on the pool.
+
+With eight or more to spare, a queue head that is its bank's oldest waiter
+may take an unreserved MSHR from the pool without a reservation, unless the
+other bank reports an older waiter. Between the count and the head's S1, at
+most two reservations and two allocations per cycle for two cycles, and the
+other bank's allocation in the same S1 cycle, can leave the pool, so such a
+head always finds an MSHR. The queue then hands out reads at the pace of its
+head, one every three cycles. Writes held by a FLUSH_ALL do not count as
+waiters.
+
+Serving waiters this fast costs hits under load. In the miss-heavy phase of
+``make test-run-load_80.1.known`` the worst hit wait grew from 97 to 111
+cycles on the array build and from 91 to 112 on the edge build, because the
+queued reads are older than the hits and now take most issue slots left
+between fill passes. The mixed phase stayed at 56 and 57 cycles.
+
+Everything that passes between the banks and ``hyd_mshr_reserve`` is
+registered at one end. The reports, the spare count and the pool state are
+flops, and the reservations go back to the banks from flops, so no path runs
+from one bank's issue stage into the other's in one cycle.
 
 A bank with reads in its queue is not idle for the bank map drain.
 

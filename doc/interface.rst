@@ -878,9 +878,12 @@ accepts either order and nothing else.
        bank's wait queue. Hits, and requests that merge into a miss with
        room, pass them. A freed MSHR goes to exactly one waiter, the oldest
        among both banks' queue heads and the writes waiting for any MSHR.
-       Reads of one bank that need a new MSHR take one in the order they
-       reach the slice. Between reads and writes, an MSHR freed while no
-       one waited may go to either.
+       While a read waits, a newer read of its bank that needs a new MSHR
+       waits behind it, and so does a newer read of the other bank while
+       fewer than eight of the slice's MSHRs are free and not promised to a
+       waiter. Reads of one bank that need a new MSHR take one in the order
+       they reach the slice. A new write may take any free MSHR that is not
+       promised to a waiter.
    * - A read and a full miss in flight on its line
      - The read waits in the queue until that miss has answered its reads,
        and then usually hits. Reads to other lines behind it in the queue
