@@ -1,6 +1,7 @@
 // Test names as given by +TEST=
 
 `include "hyd_test_release.svh"
+`include "hyd_test_feature.svh"
 
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
@@ -74,6 +75,6 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
       dr09 = new(env);
       return dr09;
     end
-    default: return create_release_test(name, env);
+    default: return create_feature_test(name, env);
   endcase
 endfunction
