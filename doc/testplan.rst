@@ -343,8 +343,13 @@ Feature tests
      - Constrained-random traffic of every burst kind from every port, with
        backpressure on R, B and every memory channel.
    * - ``burst_kinds``
-     - FIXED, narrow, unaligned and sparse-strobe bursts, and exclusive
-       accesses answered OKAY.
+     - FIXED, narrow, unaligned, WRAP and sparse-strobe writes inside one
+       line of every slice, first into missing lines and then into cached
+       ones. Each line reads back equal to the model's image with the bursts
+       merged in beat order, and FIXED, narrow and WRAP reads with AxLOCK
+       return the same bytes. Then random bursts weighted to these kinds,
+       30% of them exclusive, under backpressure. Every R beat and B is
+       OKAY, and memory equals the model after FLUSH_ALL.
    * - ``hash_placement``
      - Misses under several bank maps. Each fill read appears on the memory
        port and with the ARID slice field that the hash predicts.
@@ -397,9 +402,15 @@ Feature tests
      - Reset values, every RW field, and every PSLVERR rule of the
        specification through the top-level APB port.
    * - ``edge_shared_port``
-     - Edge build only. Both slices contend for the shared memory port.
-       Reads and whole write bursts alternate, and the ID slice fields
-       match.
+     - Edge build only. Misses into 64 sets whose 16 ways are dirty in both
+       slices, so fills and write-backs of both contend for the shared port,
+       then FLUSH_ALL of 1,024 dirty lines per slice under fill reads from
+       every port. The memory model checks the ARID and AWID slice fields
+       and that no fill passes a write of its line. Every write burst has
+       its two W beats with WLAST on the second, and in the middle 80% of
+       the flush no slice gets two write bursts in a row. The order of fill
+       reads also depends on MSHRs and returns, so it is measured and not
+       checked. Memory equals the model at ``flush_done_o``.
    * - ``counter_both_banks``
      - Both banks of every slice hit one partition every cycle for 1,000
        cycles, then miss. CNT_READ_HIT and CNT_READ_MISS of every partition
