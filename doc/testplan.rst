@@ -403,14 +403,18 @@ Feature tests
        specification through the top-level APB port.
    * - ``edge_shared_port``
      - Edge build only. Misses into 64 sets whose 16 ways are dirty in both
-       slices, so fills and write-backs of both contend for the shared port,
-       then FLUSH_ALL of 1,024 dirty lines per slice under fill reads from
-       every port. The memory model checks the ARID and AWID slice fields
-       and that no fill passes a write of its line. Every write burst has
-       its two W beats with WLAST on the second, and in the middle 80% of
-       the flush no slice gets two write bursts in a row. The order of fill
-       reads also depends on MSHRs and returns, so it is measured and not
-       checked. Memory equals the model at ``flush_done_o``.
+       slices, so fills and write-backs of both contend for the shared port.
+       Then two rounds of FLUSH_ALL under fill reads from every port, the
+       first with the reads in sets that hold no dirty line and the second
+       with the reads in every set after the 64 sets are dirtied again. The
+       memory model checks the ARID and AWID slice fields and that no fill
+       passes a write of its line. Every write burst has its two W beats
+       with WLAST on the second, and in the middle 80% of each flush no slice
+       gets two write bursts in a row. Fills of both slices go out during
+       each flush, and memory equals the model at ``flush_done_o``. The order
+       of fill reads also depends on MSHRs and returns, so it is measured and
+       not checked. Known failure: in the second round no fill read leaves
+       the port until the walkers finish, and the watchdog stops the test.
    * - ``counter_both_banks``
      - Both banks of every slice hit one partition every cycle for 1,000
        cycles, then miss. CNT_READ_HIT and CNT_READ_MISS of every partition

@@ -38,7 +38,7 @@ class hyd_test_burst_kinds extends hyd_test_flush_base;
   task directed_case(int unsigned round, int unsigned index, bit [1:0] kind, bit [2:0] size,
                      int unsigned len, int unsigned offset, bit lock, int unsigned strobe_percent);
     hyd_axi_txn writes[$];
-    hyd_axi_txn reads[$];
+    hyd_axi_txn reads [$];
     for (int s = 0; s < NumSlices; s++) begin
       hyd_axi_txn w;
       addr_t a;
@@ -65,8 +65,8 @@ class hyd_test_burst_kinds extends hyd_test_flush_base;
     end
     wait_all(reads);
     foreach (reads[i])
-      expect_line(reads[i], expected[reads[i].first_line()],
-                  $sformatf("round %0d case %0d", round, index));
+      expect_line(reads[i], expected[reads[i].first_line()], $sformatf(
+                  "round %0d case %0d", round, index));
   endtask
 
   // Reads of every kind over the lines written, bytes compared with the merged images
@@ -95,8 +95,8 @@ class hyd_test_burst_kinds extends hyd_test_flush_base;
     bit okay;
     okay = (r.rresp_seen.size() == r.beats());
     foreach (r.rresp_seen[i]) if (r.rresp_seen[i] != RespOkay) okay = 0;
-    if (!okay) tb_error($sformatf("R beats not all OKAY (%0d seen): %s", r.rresp_seen.size(),
-                                  r.describe()));
+    if (!okay)
+      tb_error($sformatf("R beats not all OKAY (%0d seen): %s", r.rresp_seen.size(), r.describe()));
     else if (r.lock) locked_done++;
   endfunction
 
@@ -155,7 +155,11 @@ class hyd_test_burst_kinds extends hyd_test_flush_base;
       end else begin
         check_read_resp(list[i]);
       end
-      kind_done[list[i].burst == BurstFixed ? 0 : list[i].burst == BurstIncr ? 1 : 2]++;
+      case (list[i].burst)
+        BurstFixed: kind_done[0]++;
+        BurstIncr: kind_done[1]++;
+        default: kind_done[2]++;
+      endcase
     end
     tb_measure("burst_kinds_exclusive_okay", real'(locked_done), "");
     tb_measure("burst_kinds_fixed", real'(kind_done[0]), "");
@@ -174,6 +178,7 @@ endclass
 
 // Both slices of the edge build drain write-backs and fills through memory port 0
 class hyd_test_edge_shared_port extends hyd_test_flush_base;
+  localparam int unsigned Sets = 64;
   bit watch;
   int unsigned ar_slice[$];
   int unsigned aw_slice[$];
@@ -219,8 +224,8 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
       tb_error($sformatf("%s: %0d W beats for %0d AWs", phase, w_last.size(), aw_slice.size()));
     for (int unsigned k = 0; 2 * k + 1 < w_last.size(); k++) begin
       if (w_last[2*k] || !w_last[2*k+1]) begin
-        tb_error($sformatf("%s: write burst %0d has WLAST %0d %0d", phase, k, w_last[2*k],
-                           w_last[2*k+1]));
+        tb_error($sformatf(
+                 "%s: write burst %0d has WLAST %0d %0d", phase, k, w_last[2*k], w_last[2*k+1]));
         break;
       end
     end
@@ -247,31 +252,123 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
   endfunction
 
   // Cold-line reads on both slices from every port while reads_on is set
-  task read_stream(int unsigned percent);
+  task read_stream(int unsigned percent, int unsigned first_set, int unsigned last_set);
     int unsigned sent;
     sent = 0;
     while (reads_on) begin
       env.wait_cycles(1);
       for (int p = 0; p < NumReq; p++) begin
         if (env.req[p].ar_q.size() < 4 && chance(percent)) begin
-          void'(rd_line(p, addr_of(sent % NumSlices, $urandom_range(Cfg.SetsPerSlice - 1, 0),
-                                   300 + $urandom_range(200, 0))));
+          int unsigned set;
+          int unsigned tag;
+          set = $urandom_range(last_set, first_set);
+          tag = 300 + $urandom_range(200, 0);
+          void'(rd_line(p, addr_of(sent % NumSlices, set, tag)));
           sent++;
         end
       end
     end
   endtask
 
-  task body();
-    addr_t lines[$];
-    hyd_axi_txn list[$];
-    int unsigned sets;
+  // FLUSH_ALL of the lines given under a stream of fills on both slices
+  task flush_round(string phase, ref addr_t lines[$], input int unsigned first_set,
+                   input int unsigned last_set);
     int unsigned n;
     int unsigned from;
     int unsigned to;
     int unsigned repeats;
     longint start;
     longint took;
+    write_lines(lines);
+    quiesce();
+    clear_watch();
+    watch = 1;
+    reads_on = 1;
+    fork
+      read_stream(10, first_set, last_set);
+    join_none
+    flush_and_wait(start, took, 200000);
+    reads_on = 0;
+    env.wait_ports_idle();
+    wait_maint_done();
+    quiesce();
+    watch = 0;
+    check_w_beats(phase);
+
+    // Round robin while both slices hold a backlog, so no slice gets two bursts in a row
+    n = aw_slice.size();
+    if (n < lines.size()) tb_error($sformatf("%s: only %0d write bursts", phase, n));
+    from = n / 10;
+    to = n - n / 10;
+    repeats = 0;
+    for (int unsigned i = from + 1; i < to; i++) begin
+      if (aw_slice[i] == aw_slice[i-1]) begin
+        repeats++;
+        if (repeats <= 4)
+          tb_error($sformatf(
+                   "%s: write burst %0d (cycle %0d) is slice %0d's second in a row",
+                   phase,
+                   i,
+                   aw_cycle[i],
+                   aw_slice[i]
+                   ));
+      end
+    end
+    tb_measure($sformatf("edge_%s_aw_same_slice_repeats", phase), real'(repeats), "");
+
+    // Fills of both slices went out between the flush write-backs
+    for (int s = 0; s < NumSlices; s++) begin
+      tb_measure($sformatf("edge_%s_fills_slice%0d", phase, s), real'(count_of(ar_slice, s)), "");
+      if (count_of(ar_slice, s) < 20)
+        tb_error($sformatf("%s: slice %0d issued only %0d fills", phase, s, count_of(ar_slice, s)));
+    end
+    tb_measure($sformatf("edge_%s_flush_cycles", phase), real'(took), "cycles");
+  endtask
+
+  // Every way of the first sets dirty in both slices, then misses into them that evict dirty
+  // lines, so fills and write-backs of both slices contend
+  task evict_round(int unsigned first_tag);
+    addr_t lines[$];
+    hyd_axi_txn list[$];
+    for (int unsigned set = 0; set < Sets; set++)
+      for (int unsigned tag = first_tag; tag < first_tag + 16; tag++)
+        for (int s = 0; s < NumSlices; s++) lines.push_back(addr_of(s, set, tag));
+    write_lines(lines);
+    quiesce();
+
+    clear_watch();
+    watch = 1;
+    for (int unsigned i = 0; i < 16 * Sets; i++) begin
+      int s;
+      int unsigned set;
+      addr_t a;
+      s   = i % NumSlices;
+      set = (i / NumSlices) % Sets;
+      a   = addr_of(s, set, first_tag + 16 + i / (NumSlices * Sets));
+      if (i % 3 == 2) list.push_back(wr_line(i % NumReq, a));
+      else if (i % 3 == 1) list.push_back(wr_bytes(i % NumReq, a + 8, 24));
+      else list.push_back(rd_line(i % NumReq, a));
+    end
+    wait_all(list);
+    quiesce();
+    watch = 0;
+    check_w_beats("evictions");
+    for (int s = 0; s < NumSlices; s++) begin
+      int unsigned fills;
+      int unsigned write_backs;
+      fills = count_of(ar_slice, s);
+      write_backs = count_of(aw_slice, s);
+      if (fills < 4 * Sets || write_backs < 4 * Sets)
+        tb_error($sformatf(
+                 "evictions: slice %0d issued %0d fills and %0d write-backs", s, fills, write_backs
+                 ));
+    end
+    tb_measure("edge_evict_ar_longest_run", real'(longest_run(ar_slice, 0, ar_slice.size())), "");
+    tb_measure("edge_evict_aw_longest_run", real'(longest_run(aw_slice, 0, aw_slice.size())), "");
+  endtask
+
+  task body();
+    addr_t lines[$];
     if (NumMem != 1 || NumSlices != 2) begin
       tb_error("edge_shared_port needs the edge build");
       return;
@@ -282,82 +379,19 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
     env.set_latency(30, 30);
     foreach (env.mem[m]) env.mem[m].r_interleave = 1;
 
-    // Every way of 64 sets dirty in both slices
-    sets = 64;
-    for (int unsigned set = 0; set < sets; set++)
-      for (int unsigned tag = 1; tag <= 16; tag++)
+    evict_round(1);
+
+    // Reads only into sets without dirty lines, so no fill needs a write-back entry
+    for (int unsigned set = Cfg.SetsPerSlice / 2; set < Cfg.SetsPerSlice; set++)
+      for (int unsigned tag = 40; tag < 42; tag++)
         for (int s = 0; s < NumSlices; s++) lines.push_back(addr_of(s, set, tag));
-    write_lines(lines);
-    quiesce();
+    flush_round("clean_sets", lines, Sets, Cfg.SetsPerSlice / 2 - 1);
 
-    // Misses into those sets evict dirty lines, so fills and write-backs of both slices contend
-    clear_watch();
-    watch = 1;
-    for (int unsigned i = 0; i < 16 * sets; i++) begin
-      int s;
-      int unsigned set;
-      addr_t a;
-      s = i % NumSlices;
-      set = (i / NumSlices) % sets;
-      a = addr_of(s, set, 17 + i / (NumSlices * sets));
-      if (i % 3 == 2) list.push_back(wr_line(i % NumReq, a));
-      else if (i % 3 == 1) list.push_back(wr_bytes(i % NumReq, a + 8, 24));
-      else list.push_back(rd_line(i % NumReq, a));
-    end
-    wait_all(list);
-    quiesce();
-    watch = 0;
-    check_w_beats("eviction phase");
-    for (int s = 0; s < NumSlices; s++) begin
-      if (count_of(ar_slice, s) < 4 * sets || count_of(aw_slice, s) < 4 * sets)
-        tb_error($sformatf("eviction phase: slice %0d issued %0d fills and %0d write-backs", s,
-                           count_of(ar_slice, s), count_of(aw_slice, s)));
-    end
-    tb_measure("edge_evict_ar_longest_run", real'(longest_run(ar_slice, 0, ar_slice.size())), "");
-    tb_measure("edge_evict_aw_longest_run", real'(longest_run(aw_slice, 0, aw_slice.size())), "");
-
-    // FLUSH_ALL of 1,024 dirty lines per slice under a stream of fills on both slices
+    // Reads into every set, the first 64 dirty in every way again and the others in one
+    evict_round(101);
     lines.delete();
-    dirty_lines(1024, 0, 40, lines);
-    write_lines(lines);
-    quiesce();
-    clear_watch();
-    watch = 1;
-    reads_on = 1;
-    fork
-      read_stream(10);
-    join_none
-    flush_and_wait(start, took, 200000);
-    reads_on = 0;
-    env.wait_ports_idle();
-    wait_maint_done();
-    quiesce();
-    watch = 0;
-    check_w_beats("flush phase");
-
-    // Round robin while both slices hold a backlog, so no slice gets two bursts in a row
-    n = aw_slice.size();
-    if (n < 2 * 1024) tb_error($sformatf("only %0d write bursts during the flush", n));
-    from = n / 10;
-    to = n - n / 10;
-    repeats = 0;
-    for (int unsigned i = from + 1; i < to; i++) begin
-      if (aw_slice[i] == aw_slice[i-1]) begin
-        repeats++;
-        if (repeats <= 4)
-          tb_error($sformatf("flush phase: write burst %0d (cycle %0d) is slice %0d's second in a row",
-                             i, aw_cycle[i], aw_slice[i]));
-      end
-    end
-    tb_measure("edge_flush_aw_same_slice_repeats", real'(repeats), "");
-
-    // Fills of both slices went out between the flush write-backs
-    for (int s = 0; s < NumSlices; s++) begin
-      tb_measure($sformatf("edge_flush_fills_slice%0d", s), real'(count_of(ar_slice, s)), "");
-      if (count_of(ar_slice, s) < 20)
-        tb_error($sformatf("flush phase: slice %0d issued only %0d fills", s, count_of(ar_slice, s)));
-    end
-    tb_measure("edge_flush_cycles", real'(took), "cycles");
+    dirty_lines(Cfg.SetsPerSlice, 0, 60, lines);
+    flush_round("dirty_sets", lines, 0, Cfg.SetsPerSlice - 1);
     foreach (env.mem[m]) env.mem[m].r_interleave = 0;
     finish_checks();
   endtask
