@@ -12,6 +12,9 @@ SIM_LINT := --lint-only
 ELAB_CHECK := tools/elab.sh
 SYNTH := tools/synth.sh
 
+# Place and route of one unit: gatesyn, then the OpenROAD flow with laypnr
+PNR := tools/pnr.sh
+
 # Versions for tools/README.rst
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
 
