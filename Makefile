@@ -401,3 +401,20 @@ tool-versions:
 
 clean:
 	rm -rf $(OUT)
+
+# Place and route, outside CI
+# Each unit of the reduced configuration is synthesized and laid out on its own
+# from syn/config.mk and syn/hyd.sdc, one unit after another. The layout check then
+# reads the flow's logs and reports of every unit, and fails on any that is missing.
+PNR_UNITS ?= port xbar rsp slice mem regs
+PNR_WORK := $(ABS_OUT)/layout
+
+.PHONY: pnr
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@for unit in $(PNR_UNITS); do \
+	  start=$$SECONDS; \
+	  $(PNR) $$unit $(PNR_WORK) > $(PNR_WORK)/$$unit.log 2>&1 && result=done || result=FAIL; \
+	  printf '  %-5s layout of %s (%d s, %s)\n' $$result $$unit $$((SECONDS - start)) $(PNR_WORK)/$$unit.log; \
+	done
+	python3 syn/check_layout.py $(PNR_WORK) $(PNR_UNITS)
