@@ -59,7 +59,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Pins go on two layers in each direction. The units of few cells and many pins
 # (the crossbar, response return and registers) get a core that their pins fit
 # around, hence the low utilization.
+HYD_UTILIZATION_xbar := 3
 HYD_UTILIZATION_rsp := 10
+HYD_UTILIZATION_regs := 15
 export CORE_UTILIZATION = $(or $(HYD_UTILIZATION_$(HYD_UNIT)),40)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
