@@ -8,11 +8,6 @@
 export PNR_TOOL = laypnr
 export SYNTH_GATESYN_STAGES = $(RESULTS_DIR)/1_2_stages
 
-# Layout
-# The port delays of syn/hyd.sdc refer to a virtual clock that stands for the
-# neighbours' flops. laypnr gives it the arrival of the block's tree at every step.
-export PNR_ALIGN_VIRTUAL_CLOCKS = 1
-
 # Synthesis target
 .PHONY: hyd-gatesyn
 hyd-gatesyn:
