@@ -49,3 +49,11 @@ foreach corner $::env(CORNERS) {
   }
 }
 close $report
+
+# Worst paths at each corner, one per endpoint, for the RTL
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 30 -endpoint_path_count 1 \
+      -format summary > $::env(REPORTS_DIR)/6_worst_${check}_${corner}.rpt
+  }
+}

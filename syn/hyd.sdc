@@ -5,31 +5,23 @@ set clock_period 2500
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 
 # Port budgets
-# The requesters, the memory controller, the APB bridge and, inside the cache, the
-# neighbouring units launch and capture on the same clock. We leave 40% of the
-# period outside the block on every port: the far flop's clock-to-output and wires
-# on inputs, the far flop's setup and wires on outputs. The minimum delays are a
-# short path from a flop next to the port (50 ps clock-to-output on inputs) and the
-# hold time of the far flop (25 ps on outputs, hence the negative delay).
-#
-# The delays refer to the virtual clock io_clock, which stands for the far flops.
-# Those sit on a clock tree like this block's, so the layout gives io_clock the
-# arrival of the block's own tree as its source latency. Against the ideal clock
-# edge, every input that feeds a flop directly would miss hold by the whole tree
-# (about 260 ps at the slow corner).
+# The requesters, the memory controller and the APB bridge launch and capture on
+# the same clock. We leave 40% of the period outside the block on every port: the
+# far flop's clock-to-output and wires on inputs, the far flop's setup and wires on
+# outputs. The minimum delays are a short path from a flop next to the port
+# (50 ps clock-to-output on inputs) and the hold time of the far flop (25 ps on
+# outputs, hence the negative delay).
 set port_share 0.4
 set input_max [expr {$port_share * $clock_period}]
 set input_min 50
 set output_max [expr {$port_share * $clock_period}]
 set output_min -25
 
-create_clock -name io_clock -period $clock_period
-
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock io_clock $data_inputs
-set_input_delay -min $input_min -clock io_clock $data_inputs
-set_output_delay -max $output_max -clock io_clock [all_outputs]
-set_output_delay -min $output_min -clock io_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock $data_inputs
+set_input_delay -min $input_min -clock core_clock $data_inputs
+set_output_delay -max $output_max -clock core_clock [all_outputs]
+set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # Asynchronous inputs
 # At the top, rst_ni asserts asynchronously and is released through the reset
