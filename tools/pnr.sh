@@ -11,17 +11,10 @@ for tool in gatesyn laypnr; do
 done
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}"
 
-# The flow's make must not inherit the options and variables of the project's. Its
-# steps run in make calls of their own, which keep only the variables of the
-# command line and of the flow's files, so the router's settings go here.
-#
-# The port delays of syn/hyd.sdc refer to a virtual clock that stands for the
-# neighbours' flops, and PNR_ALIGN_VIRTUAL_CLOCKS has laypnr give it the arrival
-# of the block's own tree at every step.
+# The flow's make must not inherit the options and variables of the project's.
 flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" -f tools/pnr.mk
   DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$work" HYD_UNIT="$unit"
-  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${PNR_CORES:-$(nproc)}"
-  PNR_ALIGN_VIRTUAL_CLOCKS=1)
+  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="${PNR_CORES:-$(nproc)}")
 results=$("${flow[@]}" print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 
 # The netlist and its SDC are passed as old files, so that the flow takes them
