@@ -69,5 +69,7 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Slack at both corners, read by the layout check
+# Hold buffers, and the slack at both corners for the layout check
+export PRE_CTS_TCL = $(HYD_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HYD_ROOT)/syn/hold_buffers.tcl
 export POST_FINAL_REPORT_TCL = $(HYD_ROOT)/syn/corner_slack.tcl
