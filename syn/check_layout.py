@@ -29,11 +29,11 @@ def check_unit(work, unit):
     problems = []
 
     # Run time of every step
-    seconds = 0.0
     for name in LOGS:
-        log = logs / f"{name}.log"
-        if not log.is_file():
-            raise ValueError(f"no log {log}")
+        if not (logs / f"{name}.log").is_file():
+            raise ValueError(f"no log {logs / name}.log")
+    seconds = 0.0
+    for log in sorted(logs.glob("*.log")):
         times = ELAPSED.findall(log.read_text(errors="replace"))
         if not times:
             raise ValueError(f"no elapsed time in {log}")
@@ -73,6 +73,8 @@ def check_unit(work, unit):
 
 
 def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: check_layout.py WORK_HOME UNIT...")
     work = Path(sys.argv[1])
     failed = False
     for unit in sys.argv[2:]:
@@ -83,7 +85,7 @@ def main():
         for problem in problems:
             print(f"  FAIL  {unit}: {problem}")
         failed |= bool(problems)
-    sys.exit(1 if failed or len(sys.argv) < 3 else 0)
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":
