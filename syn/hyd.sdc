@@ -26,10 +26,11 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 # Asynchronous inputs
 # At the top, rst_ni asserts asynchronously and is released through the reset
 # synchronizer, and power_fail_i enters through a two-flop synchronizer, so neither
-# port has a same-cycle path to time. A unit laid out on its own receives both
-# after the synchronizers. Its power_fail_i is then an ordinary input and stays
-# timed. Its rst_ni is still cut, because the release from the one synchronizer to
-# every flop of the cache is the top's reset tree, which no unit layout holds.
+# port has a same-cycle path to time. The units laid out on their own receive both
+# behind these synchronizers. The registers' power_fail_i is then a flop output
+# and stays timed. A unit's rst_ni stays cut, because the release from the one
+# synchronizer to every flop of the cache runs through the top's reset tree, which
+# no unit layout holds. Only the top has the memory ports' response inputs.
 set_false_path -from [get_ports rst_ni]
 if {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0} {
   set_false_path -from [get_ports power_fail_i]
