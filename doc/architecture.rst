@@ -642,8 +642,9 @@ it waits for:
      - it goes back to the tail, if other reads wait behind it
 
 A freed MSHR is reserved for exactly one waiter, so no lookup is lost to a
-race for it. The waiters of a bank are its queue head and its write entries
-that wait for any MSHR, ordered by the bank's age matrix. While the head is in
+race for it. The waiters of a bank are its queue head while it waits for any
+MSHR and its write entries that wait for any MSHR, ordered by the bank's age
+matrix. A head that waits for a merge slot is not a waiter. While the head is in
 flight and more reads wait behind it, the head's slot still counts as a waiter
 and keeps the queue's place, because otherwise a younger write would take the
 MSHR in the two cycles before the next head shows.
@@ -693,8 +694,8 @@ With eight or more to spare, a queue head that is its bank's oldest waiter
 may take an unreserved MSHR from the pool without a reservation, unless the
 other bank reports an older waiter. Between the count and the head's S1, at
 most two reservations and two allocations per cycle for two cycles, and the
-other bank's allocation in the same S1 cycle, can leave the pool, so such a
-head always finds an MSHR. The queue then hands out reads at the pace of its
+other bank's allocation in the same S1 cycle, can leave the pool (seven in
+all), so such a head always finds an MSHR. The queue then hands out reads at the pace of its
 head, one every three cycles. Writes held by a FLUSH_ALL do not count as
 waiters.
 

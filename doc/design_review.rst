@@ -449,3 +449,177 @@ rule.
        for it or free of reservations.
      - ``model_head_sees_free``. Both models, rule
        ``HEAD_SEES_FREE`` (cases 19 and 23).
+
+Closure changes
+---------------
+
+Four changes proposed for timing closure and for the hit path under load were
+reviewed against the requirements and the plan before their RTL: a reorder
+buffer that starts entries in the order they became ready (P1), ARREADY held
+low without reorder-buffer room (P2), pipelined MSHR reservations with a queue
+head allowed to take a free unreserved MSHR (P3), and registers on every path
+between the two banks of a slice (P4). P1 was not built. P2 and P3 were built
+with the fixes below, and P4 was built only where the findings allow it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CR-1
+     - A FIXED burst of 256 beats is one line piece and holds R for 256
+       cycles, and a hit of another ARID behind it waits about 260 cycles.
+       The load pacing counts such a burst as one line, so it is legal at
+       80% load. Starting in ready order does not change it.
+     - minor
+     - None yet. Letting another ARID interleave inside a piece longer than
+       two beats, and pacing the load by beats, are listed in the README.
+     - not written yet
+   * - CR-2
+     - With P1 alone the mixed-phase worst hit is still 46 cycles, because
+       the slice response queues and the return path serve the oldest stamp
+       first.
+     - minor
+     - P1 was not built. First-ready order would be needed in the slice
+       queues and the return as well, and the bound stays listed as missed.
+     - ``load_80`` (known)
+   * - CR-3
+     - With P2 the wait of a hit behind a full reorder buffer moves in front
+       of the AR handshake, where the bound does not count it.
+     - minor
+     - ``load_80`` also reports the worst hit counted from ARVALID. With P2
+       alone it was 79 cycles in the miss-heavy phase (array), against 99
+       before, so the wait fell rather than moved.
+     - ``load_80`` (known)
+   * - CR-4
+     - A registered ARREADY must assume the largest burst, or an AR accepted
+       into the two-entry queue sees a free count that the AR ahead of it has
+       already used.
+     - minor
+     - The port counts free entries minus the pieces that accepted ARs still
+       owe and raises ARREADY from flops while that count is positive.
+     - ``port_ready``, ``same_id_four_slices``, port unit bench
+   * - CR-5
+     - An INCR burst that crosses 4 KiB needs 128 pieces, more than the 64
+       entries, and an ARREADY that waits for room for every piece never
+       rises.
+     - serious
+     - An AR needs one unclaimed entry. A longer burst drives the count
+       negative and takes its later entries as they free.
+     - ``port_ready`` (a 16-line burst with two entries free)
+   * - CR-6
+     - A queue head issues unreserved for a free MSHR in the cycle the
+       reservation unit reserves that MSHR for it. S1 then finds no MSHR
+       and the head goes to the tail behind younger reads.
+     - minor
+     - A head takes an unreserved MSHR only while at least eight free MSHRs
+       are unreserved and the other bank reports no older waiter, so its
+       lookup always finds one. This is asserted.
+     - ``hr7_head_rotation`` (cover point ``head_takes_unreserved``)
+   * - CR-7
+     - A second MSHR freed one cycle after a reservation is reserved for
+       the same waiter from a report one cycle old, and stays bound to a
+       waiter that has left. Every repeat strands one more MSHR.
+     - serious
+     - A bank holds at most one reservation, it reports only a waiter that
+       its reservation does not cover, and a reservation ends in the cycle
+       after its lookup issues.
+     - ``hr2_mshr_reservation``, wait-queue proof. The second review
+       worked this case on the built design and found no fault.
+   * - CR-8
+     - A write holds a reserved MSHR when FLUSH_ALL starts holding writes
+       back, so queued reads go without that MSHR for the whole flush.
+     - minor
+     - A bank whose only waiter is held back has no waiter left, so its
+       reservation ends, and one with another waiter passes it on. The
+       second review found no fault here.
+     - ``flush_target``, ``sr2_power_fail_under_writes``
+   * - CR-9
+     - Each bank sees the other's MSHR choice one cycle late, and both take
+       the last free MSHR for different lines.
+     - serious
+     - The split of free MSHRs between the banks stays within one cycle, so
+       P4 was not applied to it. The README lists the path.
+     - ``random_traffic``, ``hr1_all_ports_one_bank``, MSHR file assertions
+   * - CR-10
+     - A walker visit in one bank and a fill pass with a dirty victim in
+       the other take the last write-back entry, each seeing the other's
+       claim one cycle late, and a dirty line is lost.
+     - serious
+     - Each bank sends a registered hint that covers every write-back entry
+       it may ask for in the next cycle, and the entries are reserved
+       against both hints. A write that needs an entry waits one cycle in
+       its buffer. An assertion checks that no bank asks without its hint.
+     - ``random_traffic``, ``flush_target``, ``dr14_flush_packed``
+   * - CR-11
+     - Both banks of a slice make the last line of a cap share dirty in one
+       cycle, each seeing the other's grant one cycle late, and the
+       partition passes its cap.
+     - minor
+     - The partition counters keep their grants within one cycle, so P4 was
+       not applied to them. The README lists the path.
+     - ``cap_clean``, ``dr07_flush_at_cap``, ``counter_both_banks``
+
+The built changes were then reviewed a second time, on the plan as it stood
+after them: the reservation loop (C1), the bank boundary (C2) and the ARREADY
+rule (C3). The review found no fault in C2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CR-12
+     - A queue head A (stamp 50) issues with its reservation, and while A is
+       in flight the head slot still counts as a waiter with A's stamp. The
+       next freed MSHR goes to bank 0 ahead of bank 1's head (stamp 100), and
+       bank 0's next head, a younger read, takes it.
+     - minor
+     - None yet. The in-flight head slot should carry the stamp of the next
+       queued read. Listed in the README.
+     - not written yet
+   * - CR-13
+     - The plan's text counts a queue head waiting for a merge slot as a
+       waiter, so a freed MSHR reserved for it would stay unused for a whole
+       fill time.
+     - minor
+     - The design counts a head only while it waits for any MSHR (or while
+       the next queued read is on its way to the head). The plan's text was
+       corrected.
+     - ``hr7_head_rotation``, ``model_head_rotation``
+   * - CR-14
+     - A new write miss in S1 may take an MSHR freed in that cycle, because
+       S1 allocates from the pool before the reservation unit sees the freed
+       MSHR, so a waiting read loses it to a younger write.
+     - minor
+     - None yet. The wait stays bounded, because a write that finds no MSHR
+       waits behind the read. Listed in the README.
+     - ``hr2_mshr_reservation`` (bound met)
+   * - CR-15
+     - A single-beat read whose beat is sent on R in the cycle its other
+       beat arrives frees its entry through both of the events the room
+       count adds, or through neither, and the count drifts until ARREADY
+       stays low.
+     - serious
+     - The reorder buffer forms the two release events so that each freed
+       entry counts once, and asserts every cycle that their sum equals the
+       entries it frees.
+     - the assertion in every test, ``burst_kinds`` (narrow single-beat
+       reads), ``random_traffic``
+   * - CR-16
+     - With ARREADY held low behind a full reorder buffer, part of the hit
+       wait moves in front of the handshake, and the paced load is no
+       longer accepted at 80%.
+     - minor
+     - ``load_80`` reports the worst hit counted from ARVALID beside the
+       bound. The README gives both figures.
+     - ``load_80`` (known)
+
