@@ -692,10 +692,9 @@ BUILD=array`` was 118 cycles against 111 with writes on the pool.
 
 With eight or more to spare, a queue head that is its bank's oldest waiter
 may take an unreserved MSHR from the pool without a reservation, unless the
-other bank reports an older waiter. Between the count and the head's S1, at
-most two reservations and two allocations per cycle for two cycles, and the
-other bank's allocation in the same S1 cycle, can leave the pool (seven in
-all), so such a head always finds an MSHR. The queue then hands out reads at the pace of its
+other bank reports an older waiter. Between the count and the head's S1, at most two
+reservations, two allocations of the head's own bank and three of the other
+bank can leave the pool, seven in all, so such a head always finds an MSHR. The queue then hands out reads at the pace of its
 head, one every three cycles. Writes held by a FLUSH_ALL do not count as
 waiters.
 
