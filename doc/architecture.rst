@@ -690,13 +690,13 @@ pool. A copy that held new writes back as well made more of them look up
 twice, and its worst miss-heavy hit wait in ``make test-run-load_80.1.known
 BUILD=array`` was 118 cycles against 111 with writes on the pool.
 
-With eight or more to spare, a queue head that is its bank's oldest waiter
-may take an unreserved MSHR from the pool without a reservation, unless the
-other bank reports an older waiter. Between the count and the head's S1, at most two
+With eight or more to spare, a queue head that is its bank's oldest waiter may
+take an unreserved MSHR from the pool without a reservation, unless the other
+bank reports an older waiter. Between the count and the head's S1, at most two
 reservations, two allocations of the head's own bank and three of the other
-bank can leave the pool, seven in all, so such a head always finds an MSHR. The queue then hands out reads at the pace of its
-head, one every three cycles. Writes held by a FLUSH_ALL do not count as
-waiters.
+bank can leave the pool, seven in all, so such a head always finds an MSHR.
+The queue then hands out reads at the pace of its head, one every three
+cycles. Writes held by a FLUSH_ALL do not count as waiters.
 
 Serving waiters this fast costs hits under load. In the miss-heavy phase of
 ``make test-run-load_80.1.known`` the worst hit wait grew from 97 to 111
