@@ -14,6 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of function variable are not 
 // line_hash forms a full address to reuse addr_hash and keeps only its line bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/hyd_pkg.sv" -match "Bits of function variable are not used: 'hashed'*"
 
+// line_info keeps the request's leading fields and drops its mask and data.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/hyd_pkg.sv" -match "Bits of function variable are not used: 'req'*"
+
 // Every unit receives the whole register configuration and reads its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'reg_cfg_i'*"
 

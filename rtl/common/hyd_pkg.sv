@@ -283,7 +283,23 @@ package hyd_pkg;
     logic flush_done;
   } hyd_reg_cfg_t;
 
-  // Port to slice line request
+  // Port to slice line request, without its data
+  typedef struct packed {
+    logic write;
+    logic [LineAddrWidth-1:0] line;
+    logic [PortIdWidth-1:0] port;
+    logic [RobIdxWidth-1:0] tag;
+    logic [AgeWidth-1:0] age;
+    logic crit_beat;
+    logic [PartIdWidth-1:0] part;
+    logic stash;
+    logic window_hit;
+    logic [EventIdWidth-1:0] event_id;
+    logic event_en;
+  } hyd_line_info_t;
+
+  // The full request starts with the fields of hyd_line_info_t in the same
+  // order, so line_info() and line_req() move them as one slice
   typedef struct packed {
     logic write;
     logic [LineAddrWidth-1:0] line;
@@ -299,6 +315,18 @@ package hyd_pkg;
     logic [LineMaskWidth-1:0] mask;
     logic [LineDataWidth-1:0] data;
   } hyd_line_req_t;
+
+  localparam int unsigned LineInfoWidth = $bits(hyd_line_info_t);
+  localparam int unsigned LineReqWidth = $bits(hyd_line_req_t);
+
+  function automatic hyd_line_info_t line_info(hyd_line_req_t req);
+    return hyd_line_info_t'(req[LineReqWidth-1-:LineInfoWidth]);
+  endfunction
+
+  function automatic hyd_line_req_t line_req(hyd_line_info_t info, logic [LineMaskWidth-1:0] mask,
+                                             logic [LineDataWidth-1:0] data);
+    return hyd_line_req_t'({info, mask, data});
+  endfunction
 
   // Slice to port read beat
   typedef struct packed {

@@ -51,19 +51,6 @@ module hyd_req_buf
   localparam int unsigned PerKind = NumPorts * Depth;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
 
-  typedef struct packed {
-    logic write;
-    logic [LineAddrWidth-1:0] line;
-    logic [PortIdWidth-1:0] port;
-    logic [RobIdxWidth-1:0] tag;
-    logic [AgeWidth-1:0] age;
-    logic crit_beat;
-    logic [PartIdWidth-1:0] part;
-    logic stash;
-    logic window_hit;
-    logic [EventIdWidth-1:0] event_id;
-    logic event_en;
-  } info_t;
 
   function automatic int unsigned entry_index(int unsigned kind, int unsigned port, int unsigned k);
     return kind * PerKind + port * Depth + k;
@@ -85,7 +72,7 @@ module hyd_req_buf
     return partial;
   endfunction
 
-  info_t info_q[NumEntries];
+  hyd_line_info_t info_q[NumEntries];
   logic [LineMaskWidth-1:0] mask_q[PerKind];
   logic [LineDataWidth-1:0] data_q[PerKind];
   logic [NumEntries-1:0] valid_q;
@@ -278,19 +265,7 @@ module hyd_req_buf
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       if (arrive[i]) begin
-        info_q[i] <= '{
-            write: req_i[(i%PerKind)/Depth].write,
-            line: req_i[(i%PerKind)/Depth].line,
-            port: req_i[(i%PerKind)/Depth].port,
-            tag: req_i[(i%PerKind)/Depth].tag,
-            age: req_i[(i%PerKind)/Depth].age,
-            crit_beat: req_i[(i%PerKind)/Depth].crit_beat,
-            part: req_i[(i%PerKind)/Depth].part,
-            stash: req_i[(i%PerKind)/Depth].stash,
-            window_hit: req_i[(i%PerKind)/Depth].window_hit,
-            event_id: req_i[(i%PerKind)/Depth].event_id,
-            event_en: req_i[(i%PerKind)/Depth].event_en
-        };
+        info_q[i] <= line_info(req_i[(i%PerKind)/Depth]);
       end
     end
     for (int unsigned store = 0; store < PerKind; store++) begin

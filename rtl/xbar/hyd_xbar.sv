@@ -25,26 +25,13 @@ module hyd_xbar #(
   localparam int unsigned SliceSelWidth = $clog2(NumSlices);
   localparam int unsigned SliceIdxWidth = (NumSlices > 1) ? SliceSelWidth : 1;
 
-  // Request fields that the issue stages decide on, held once per slice
-  typedef struct packed {
-    logic write;
-    logic [LineAddrWidth-1:0] line;
-    logic [PortIdWidth-1:0] port;
-    logic [RobIdxWidth-1:0] tag;
-    logic [AgeWidth-1:0] age;
-    logic crit_beat;
-    logic [PartIdWidth-1:0] part;
-    logic stash;
-    logic window_hit;
-    logic [EventIdWidth-1:0] event_id;
-    logic event_en;
-  } head_t;
 
   logic [NumPorts-1:0][SliceIdxWidth-1:0] target_slice;
   logic [NumSlices-1:0][NumPorts-1:0] valid_q;
   logic [NumPorts-1:0][LineMaskWidth-1:0] mask_q;
   logic [NumPorts-1:0][LineDataWidth-1:0] data_q;
-  head_t [NumSlices-1:0][NumPorts-1:0] head_q;
+  // Request fields that the issue stages decide on, held once per slice
+  hyd_pkg::hyd_line_info_t [NumSlices-1:0][NumPorts-1:0] head_q;
   logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit_q;
 
   // Slice select from the hashed line
@@ -88,19 +75,7 @@ module hyd_xbar #(
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
         if (port_req_valid_i[port]) begin
-          head_q[slice][port] <= '{
-              write: port_req_i[port].write,
-              line: port_req_i[port].line,
-              port: port_req_i[port].port,
-              tag: port_req_i[port].tag,
-              age: port_req_i[port].age,
-              crit_beat: port_req_i[port].crit_beat,
-              part: port_req_i[port].part,
-              stash: port_req_i[port].stash,
-              window_hit: port_req_i[port].window_hit,
-              event_id: port_req_i[port].event_id,
-              event_en: port_req_i[port].event_en
-          };
+          head_q[slice][port] <= hyd_pkg::line_info(port_req_i[port]);
         end
       end
     end
@@ -109,21 +84,8 @@ module hyd_xbar #(
   always_comb begin
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        slice_req_o[slice][port] = '{
-            write: head_q[slice][port].write,
-            line: head_q[slice][port].line,
-            port: head_q[slice][port].port,
-            tag: head_q[slice][port].tag,
-            age: head_q[slice][port].age,
-            crit_beat: head_q[slice][port].crit_beat,
-            part: head_q[slice][port].part,
-            stash: head_q[slice][port].stash,
-            window_hit: head_q[slice][port].window_hit,
-            event_id: head_q[slice][port].event_id,
-            event_en: head_q[slice][port].event_en,
-            mask: mask_q[port],
-            data: data_q[port]
-        };
+        slice_req_o[slice][port] =
+            hyd_pkg::line_req(head_q[slice][port], mask_q[port], data_q[port]);
       end
     end
   end
