@@ -18,8 +18,8 @@ grep -v '/macros/' "$flist" > "$out/sources.f"
 macros=$(grep '/macros/' "$flist" | xargs -r -n 1 basename | sed 's/\.sv$//' | tr '\n' ' ')
 
 set +e
-gatesyn --run-record "$out/synth.json" tools/gate_synth.tcl "$top" "$out/sources.f" "$sdc" "$out" \
-  "$FLOW_HOME/platforms/asap7" "${GATE_THREADS:-4}" "$macros" > "$out/synth.log" 2>&1
+gatesyn --run-record "$out/synth.json" tools/synth.tcl "$top" "$out/sources.f" "$sdc" "$out" \
+  "$FLOW_HOME/platforms/asap7" "${GATE_THREADS:-4}" "$macros" stages > "$out/synth.log" 2>&1
 status=$?
 set -e
 

@@ -2,7 +2,9 @@
 #
 # The hierarchy argument is flat for the netlist and its figures, or kept for a
 # second build that keeps every module apart. Only the kept build names the cells
-# of each unit, and it is used for the cell counts of units.tsv alone.
+# of each unit, and it is used for the cell counts of units.tsv alone. stages is
+# the flat build with its inner stages written to stages/ for eqcheck, which
+# leaves the netlist as it is.
 lassign $argv top source_list sdc out platform threads macros hierarchy
 source [file join [file dirname [info script]] synth_units.tcl]
 
@@ -47,11 +49,15 @@ if {$hierarchy eq "kept"} {
 }
 read_rtl -top $top {*}$sources
 read_sdc $sdc
-synthesize
+if {$hierarchy eq "stages"} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 
 report_results > $out/results.txt
 report_units $out/units.tsv
-if {$hierarchy eq "flat"} {
+if {$hierarchy ne "kept"} {
   report_checks -path_count 20 > $out/worst_paths.txt
   report_cell_usage > $out/cells.txt
   write_netlist $out/$top.v
