@@ -437,7 +437,7 @@ GATE_DEFINES := $(SIM_DEFINE)HYD_BUILD_REDUCED $(SIM_DEFINE)HYD_DUT=hyd_gate_top
 gate-start:
 	@rm -rf $(OUT)/results/gate
 
-$(GATE_SYNTH_NETLIST): $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv) syn/hyd.sdc tools/gate_synth.sh tools/gate_synth.tcl
+$(GATE_SYNTH_NETLIST): $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv) syn/hyd.sdc tools/gate_synth.sh tools/synth.tcl
 	@( $(call flist,$(GATE_BUILD)) )
 	$(GATE_SYNTH) $(GATE_TOP) $(OUT)/flist/$(GATE_BUILD).f syn/hyd.sdc $(GATE_OUT)/synth
 
