@@ -1427,9 +1427,10 @@ bank sees about 0.4 first lookups, 0.11 fill passes (32 MSHRs over a
 150-cycle memory, shared by two banks), 0.11 repeated lookups and at most
 0.25 walker slots per cycle.
 
-The target is not met yet. With the wait queue, the reservations and
-ARREADY gated on reorder-buffer room in place, ``load_80`` measured these
-worst hit waits against the specification's 40 cycles:
+The target is not met yet. With the wait queue, the pipelined reservations
+and ARREADY gated on reorder-buffer room in place, ``load_80`` measured these
+worst hit waits against the specification's 40 cycles, counted from the AR
+handshake as the bound is, and from ARVALID:
 
 .. list-table::
    :header-rows: 1
@@ -1437,20 +1438,24 @@ worst hit waits against the specification's 40 cycles:
    * - Build
      - Mixed phase
      - Miss-heavy phase
+     - From ARVALID, mixed and miss-heavy
      - Make target
    * - array
      - 56 cycles
-     - 78 cycles
+     - 93 cycles
+     - 56 and 113 cycles
      - ``make test-run-load_80.1.known BUILD=array``
    * - edge
      - 57 cycles
-     - 84 cycles
+     - 98 cycles
+     - 57 and 98 cycles
      - ``make test-run-load_80.1.known BUILD=edge``
 
-With ARREADY taken from the AR queue alone, the same runs measured 97 cycles
-in the miss-heavy phase (91 on the edge build) and the same mixed-phase
-figures. The test prints the stages of its ten worst hits, and they split by
-phase:
+Before these two changes the miss-heavy phase measured 97 cycles (99 from
+ARVALID) on the array build and 91 on the edge build. ARREADY gated on room
+alone brought it to 78 (79 from ARVALID) and 84, and the pipelined
+reservations alone to 111 and 112. The mixed phase did not move. The test
+prints the stages of its ten worst hits, and they split by phase:
 
 * In the mixed phase the port, crossbar, issue and pipeline take 8 to 15
   cycles, as when idle. The rest is queueing on the way back, 8 to 25 cycles
@@ -1461,8 +1466,11 @@ phase:
   0.77 beats per cycle.
 * In the miss-heavy phase the reorder buffer is often full, and an AR now
   waits for an entry in front of its handshake, which the bound does not
-  count. The worst hits spend 2 to 6 cycles in the port on the array build
-  and wait up to 59 cycles at issue. Fill passes arrive at 0.13 to 0.15 per
+  count (the ARVALID figures above do). Queued reads are older than the hits
+  and, with reservations handed over every second cycle, take most issue
+  slots left between fill passes. With ARREADY gated alone, the worst hits
+  spent 2 to 6 cycles in the port on the array build and waited up to 59
+  cycles at issue. Fill passes arrive at 0.13 to 0.15 per
   cycle and bank, and each one holds lookups off for two more cycles (the
   tag RAM at S2, the data array at S3), so the busiest bank is nearly
   saturated. Some also wait up to 46 cycles on R behind older lines. On the
@@ -1476,7 +1484,8 @@ before MSHR lines, or the return by arrival order, did not help. A replay of
 the measured line-ready times through one first-come-first-served server of
 one beat per cycle gives a worst mixed-phase hit of 37 cycles on the busiest
 port, so the bound is reachable only with nearly first-ready service all the
-way back. Ready-order start alters the plan and waits for its review.
+way back. Ready-order start was reviewed (``doc/design_review.rst``, Closure
+changes) and not built, because alone it still leaves 46 cycles.
 
 ``dr06_small_caps`` measures up to 705 cycles, but its traffic is not the paced
 80% load of the bound. Its unpaced narrow and FIXED bursts keep each port's R
