@@ -209,6 +209,8 @@ module hyd_bank_issue
   logic fill_eligible;
   logic walk_eligible;
   logic walk_aged;
+  logic walk_first;
+  logic request_ready;
   logic wbb_ok_other;
   logic tag_busy;
   logic data2_busy;
@@ -500,22 +502,20 @@ module hyd_bank_issue
   // power-fail flush ranks directly below fill passes.
   assign walk_aged = walk_wait_q == WalkWaitWidth'(AgeLimit);
 
+  // Which kind of operation goes is settled from the candidates alone. The
+  // matrix always has an oldest among the stored requests, so any eligible
+  // request means a pick, and the matrix stays off the tag RAM enable.
+  assign request_ready = eligible != '0;
+  assign walk_first = walk_eligible && (walk_slot_i || walk_urgent_i || walk_aged);
+
   always_comb begin
-    fill_issue_o = 1'b0;
-    walk_issue_o = 1'b0;
+    walk_issue_o = walk_eligible &&
+        (walk_slot_i || (!fill_eligible && (walk_urgent_i || walk_aged || !request_ready)));
+    fill_issue_o = fill_eligible && !(walk_slot_i && walk_eligible);
+    issue_request = request_ready && !fill_eligible && !walk_first;
     pick = '0;
-    if (walk_slot_i && walk_eligible) begin
-      walk_issue_o = 1'b1;
-    end else if (fill_eligible) begin
-      fill_issue_o = 1'b1;
-    end else if ((walk_urgent_i || walk_aged) && walk_eligible) begin
-      walk_issue_o = 1'b1;
-    end else if (pick_stored != '0) begin
-      pick = pick_stored;
-    end else if (pick_arrival != '0) begin
-      pick = pick_arrival;
-    end else begin
-      walk_issue_o = walk_eligible;
+    if (issue_request) begin
+      pick = (pick_stored != '0) ? pick_stored : pick_arrival;
     end
   end
 
@@ -528,10 +528,9 @@ module hyd_bank_issue
     end
   end
 
-  assign issue_request = pick != '0;
   assign issue_entry = issue_request && !pick[HeadSlot];
   assign head_issue = pick[HeadSlot];
-  assign issue_write = slot_write[issue_slot];
+  assign issue_write = (pick & slot_write) != '0;
   assign issue_entry_idx = EntryIdxWidth'(issue_slot);
   assign issue_port = pick[HeadSlot] ? head.port : entry_view[issue_entry_idx].port;
   assign issue_token = issue_request && token_usable && (pick & oldest_waiter) != '0;
@@ -723,6 +722,8 @@ module hyd_bank_issue
     end
   end
 
+  assert property (issue_request |-> pick != '0)
+  else $error("hyd_bank_issue: eligible requests without an oldest");
   assert property ($onehot0(pick))
   else $error("hyd_bank_issue: two requests issued at once");
   assert property ($onehot0({issue_request, fill_issue_o, walk_issue_o}))
