@@ -1498,7 +1498,13 @@ the slow corner (2.5 ns). The CAMs start from flops. The MSHR and write-back
 CAMs take the line from the S1 register, and the MSHR index is an OR of the
 hits because a line is in one MSHR at most. S0 is the issue choice followed
 by the tag RAM address, and the line of the chosen operation is an AND-OR of
-the one-hot choice rather than a read by slot number. The tracker compare
+the one-hot choice rather than a read by slot number. Whether a request, a
+fill pass or a walker visit goes is decided from the eligible flags alone, and
+the age matrix only chooses which request, so the tag RAM enable skips the
+matrix. This relies on the matrix having an oldest among the stored eligible
+requests, which holds while every stamp is within its window and is checked
+by an assertion in the issue stage. The write flag of the chosen request is
+an AND-OR of the one-hot choice as well. The tracker compare
 runs from the fill intake register, and the window match from the AR register
 or the collector's line address. The same-ID check compares the AR register's
 hashed line with the 64 tails of the reorder entries beside the window match,
@@ -1509,7 +1515,10 @@ and its claim on the write-back buffer from flops loaded with their next
 values, with one gate for the flush release and the cap flag.
 
 ``make synth`` gives these figures, the synthesis estimate of the layout at
-the slow corner against the 2.5 ns clock.
+the slow corner against the 2.5 ns clock. Both rows come from the flat
+synthesis that ``make synth-array`` and ``make synth-edge`` run first. Their
+second run, with the hierarchy kept for the table of units, was not repeated
+after the issue change.
 
 .. list-table::
    :header-rows: 1
@@ -1520,19 +1529,24 @@ the slow corner against the 2.5 ns clock.
      - Flops
      - Latest path
    * - array
-     - 68 ps
-     - 1,915,448
-     - 388,462
-     - read splitter of a requester port to its reorder buffer's free entry
+     - -25 ps
+     - 1,905,790
+     - 388,503
+     - stash count of a partition to a bank's S2 line-state register
    * - edge
-     - 21 ps
-     - 906,629
-     - 184,426
-     - tag RAM output of a bank through S1 to its line-state write
+     - 82 ps
+     - 914,322
+     - 184,618
+     - read splitter of a requester port to its reorder buffer's free entry
 
 Before the CAMs moved to S1 the array build missed by 251 ps. Its latest path
 ran from the maintenance controller through the issue choice into the S0
-MSHR CAM.
+MSHR CAM. With the MSHR reservations in the issue stage it missed by 141 ps,
+and its worst path before repair ran from the set hazard through the issue
+choice into the tag RAM enable. The array build still misses, now on the
+partition counters' stash grant into S2, which the issue stage does not
+reach. Three other forms of the issue change, with the same logic on the
+way to the tag RAM enable, missed by 69 to 115 ps on that path.
 
 Bank boundary
 ~~~~~~~~~~~~~
