@@ -361,7 +361,7 @@ coverage-report: $(addprefix coverage-run-,$(COV_RUNS)) $(addprefix coverage-uni
 	    echo "PASS 1 0 $$value%" > $(COV_RESULT)/$$figure; \
 	  else echo "FAIL 0 1 $${value:-no} % of $$figure points hit, below $(COV_GOAL)%" > $(COV_RESULT)/$$figure; fi; \
 	done
-	@awk '$$0 == "Cover points" { on = 1 } on && /^   \* - ``/' $(COV_PLAN) | grep -o '``[A-Za-z0-9_]*``' | \
+	@awk '/^---+$$/ { on = (prev == "Cover points") } { prev = $$0 } on && /^   \* - ``/' $(COV_PLAN) | grep -o '``[A-Za-z0-9_]*``' | \
 	  tr -d '`' > $(COV_OUT)/plan.txt; \
 	[ -s $(COV_OUT)/plan.txt ] || echo "FAIL 0 1 no cover points in $(COV_PLAN)" > $(COV_RESULT)/cover-plan; \
 	awk "$$COV_POINTS" $(COV_OUT)/plan.txt $(COV_OUT)/top.dat > $(COV_OUT)/covers.txt; \
