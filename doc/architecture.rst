@@ -1236,9 +1236,9 @@ The table sums the cells and flops of each kind of unit over its instances,
 as ``make synth`` measured them (``units.txt`` in the synthesis folder of each
 build). Flops come from the flat netlist behind the timing figures. The flat
 netlist does not name its logic cells by unit, so the cells come from a second
-synthesis of the same RTL that keeps every module apart. That build has 2.1%
-fewer cells than the flat one in the array build (1,878,378 against 1,918,702)
-and 0.1% more in the edge build (905,824 against 905,213). A bank counts its
+synthesis of the same RTL that keeps every module apart. That build has 1.2%
+fewer cells than the flat one in the array build (1,883,038 against 1,905,790)
+and 1.7% fewer in the edge build (898,882 against 914,322). A bank counts its
 issue stage, request buffers, wait queue and the tag and data pipelines with
 their RAMs. The top level holds the reset synchronizers and the logic that
 the kept build leaves between the units.
@@ -1254,76 +1254,76 @@ the kept build leaves between the units.
      - Flops, edge
    * - requester port
      - 4 / 3
-     - 303,216
-     - 67,084
-     - 222,997
-     - 49,271
+     - 294,957
+     - 67,123
+     - 215,292
+     - 49,305
    * - request crossbar
      - 1 / 1
-     - 6,924
-     - 2,664
-     - 5,114
-     - 1,968
+     - 9,114
+     - 3,504
+     - 5,742
+     - 2,178
    * - response return
      - 1 / 1
-     - 5,072
+     - 6,531
      - 1,320
-     - 1,997
+     - 2,104
      - 894
    * - slice: bank
      - 8 / 4
-     - 628,681
-     - 129,590
-     - 238,676
-     - 51,541
+     - 623,171
+     - 129,931
+     - 233,610
+     - 51,643
    * - slice: MSHR file
      - 4 / 2
-     - 226,836
+     - 227,776
      - 39,020
-     - 114,552
-     - 19,507
+     - 115,196
+     - 19,508
    * - slice: write-back buffer
      - 4 / 2
-     - 31,684
-     - 8,212
-     - 16,610
+     - 32,548
+     - 8,211
+     - 16,544
      - 4,106
    * - slice: response queues
      - 4 / 2
-     - 292,456
+     - 291,924
      - 87,120
-     - 118,758
+     - 118,632
      - 32,670
    * - slice: other units (walkers, maintenance, counters, events)
      - 4 / 2
-     - 229,784
-     - 17,647
-     - 115,992
-     - 9,615
+     - 245,453
+     - 21,894
+     - 121,947
+     - 11,085
    * - memory port
      - 4 / 1
-     - 100,615
+     - 100,450
      - 25,075
-     - 34,992
+     - 34,636
      - 8,312
    * - registers
      - 1 / 1
-     - 22,976
-     - 5,299
-     - 20,179
+     - 22,597
+     - 5,300
+     - 20,273
      - 4,912
    * - top level
      - 1 / 1
-     - 30,134
+     - 28,517
      - 5
-     - 15,957
+     - 14,906
      - 5
    * - all
      -
-     - 1,878,378
-     - 383,036
-     - 905,824
-     - 182,801
+     - 1,883,038
+     - 388,503
+     - 898,882
+     - 184,618
 
 The response queues hold 23% of the flops of the array build, which is 87,120
 flops in 80 queues of at most 2,144 bits each. ``units.txt`` also lists each
@@ -1525,9 +1525,7 @@ values, with one gate for the flush release and the cap flag.
 
 ``make synth`` gives these figures, the synthesis estimate of the layout at
 the slow corner against the 2.5 ns clock. Both rows come from the flat
-synthesis that ``make synth-array`` and ``make synth-edge`` run first. Their
-second run, with the hierarchy kept for the table of units, was not repeated
-after the issue change.
+synthesis that ``make synth-array`` and ``make synth-edge`` run first.
 
 .. list-table::
    :header-rows: 1
