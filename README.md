@@ -27,11 +27,14 @@ reserved ways and pulse an event output when a completion can be read.
   set bits below 4 KiB and keeps the page color (a bijection, proved by SymbiYosys).
 - Requester ports with INCR, WRAP and FIXED bursts, narrow transfers and strobes, a
   64-entry reorder buffer per port that keeps same-ID order across slices and lets
-  other IDs pass at line boundaries, and a younger same-ID read of one line parked
+  other IDs pass at line boundaries, ARREADY held low while every free reorder
+  entry is claimed by an accepted AR, and a younger same-ID read of one line parked
   until the older one's data has arrived.
 - Separate read and write request entries per port in every bank, a read wait queue
   per bank that takes every read waiting for an MSHR, freed MSHRs reserved for the
-  oldest waiter, and oldest-first service at issue, in the response return and on R.
+  oldest waiter (one reserved lookup every second cycle per bank, and a queue head
+  may take a spare MSHR), and oldest-first service at issue, in the response return
+  and on R.
 - 32 MSHRs per slice with secondary-miss merge, full-line writes allocated without a
   fill, partial writes merged in the MSHR, a 16-entry write-back buffer that misses
   can copy from, and a memory port that holds a fill read behind the B of a write of
@@ -57,7 +60,8 @@ reserved ways and pulse an event output when a completion can be read.
 | `doc/` | interface specification, architecture, design review, test plan, register map |
 | `model/` | Murphi models of the message protocol and of one bank's pipeline |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | timing constraints and the layout configuration |
+| `syn/` | timing constraints, the layout configuration and the layout report check |
+| `dv/gate/` | the netlist wrapper and the reset-from-X testbench of the gate-level checks |
 | `tools/` | everything specific to the team's simulator, synthesis, router and equivalence checker (see `tools/README.rst`) |
 
 ## Build and test
@@ -76,7 +80,9 @@ root and writes to `build/`.
 | `make coverage` | Verilator line and branch coverage of the top-level tests of both builds, with the unit testbenches beside it, and the test plan's cover points |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/enabled.txt` |
 | `make model` | the two Murphi models (outside CI) |
-| `make synth` | full-size synthesis of both builds at the slow corner |
+| `make synth` | full-size synthesis of both builds at the slow corner, with a table of cells, flops and slack per unit (`units.txt`) |
+| `make pnr` | layout of the reduced configuration unit by unit, and the check of the flow's reports (outside CI) |
+| `make gate` | the reduced top's synthesized netlist: one top-level test, reset from X, equivalence with the RTL (outside CI); `make gate-units` proves the layout's netlists unit by unit |
 
 `.ci/run` runs lint, test (both builds), elab, formal, coverage and the enabled
 mutants, and ends with a line `N passed, N failed`. The unit testbenches run
@@ -85,76 +91,142 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 ## Measured results
 
 Each figure comes from the make target in the last column (for tests, the test's
-`MEASURE` lines), on the RTL of the commit that last changed this table.
+`MEASURE` lines), on the RTL of the commit that last changed this table unless
+the row says otherwise.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
 | first R beat of a read hit on an idle slice, after the AR handshake | 10 cycles | 10 cycles on every port, slice and bank | `idle_hit_latency`, `make test` |
 | worst hit wait under 80% random load, mixed phase | at most 40 cycles | 56 cycles array, 57 edge | `load_80`, `make test` |
-| worst hit wait under 80% load, miss-heavy phase (150-cycle memory, all MSHRs busy) | at most 40 cycles | 97 cycles array, 91 edge | `load_80`, `make test` |
-| busiest bank's issue utilization under 80% load, mixed and miss-heavy phase | | 0.46 and 0.61 array, 0.67 and 0.61 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, miss-heavy phase (150-cycle memory, all MSHRs busy) | at most 40 cycles | 93 cycles array, 98 edge | `load_80`, `make test` |
+| the same two worst hits counted from ARVALID instead of the handshake | | 56 and 113 cycles array, 57 and 98 edge | `load_80`, `make test` |
+| busiest bank's issue utilization under 80% load, mixed and miss-heavy phase | | 0.46 and 0.63 array, 0.67 and 0.60 edge | `load_80`, `make test` |
 | B of a stash-window write after WLAST, no other traffic | at most 12 cycles | 6 cycles | `window_ack_latency`, `make test` |
 | completion-queue reads that hit, 24 queues of 256 entries, 60% background load | at least 99.5% of 50,000 | 100% of 50,000 | `cq_hit_rate`, `make cq-hit-rate` |
 | FLUSH_ALL to last B, 2,048 dirty lines per slice, 60-cycle memory | at most 4,400 cycles | 4,169 spread over all sets, 4,169 packed into eight colors | `flush_target`, `dr14_flush_packed`, `make test` |
-| power-fail flush under continuing write misses | ends | 4,390 cycles | `sr2_power_fail_under_writes`, `make test` |
-| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | misses by 251 ps, 1,918,702 cells, 383,036 flops | `make synth` |
-| edge build, same | 2.5 ns met | met with 18 ps to spare, 905,213 cells, 182,801 flops | `make synth` |
-| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.1% of 1,575 line points, 98.3% of 2,516 branches | `make coverage` |
-| test plan cover points met | every one | 60 of 61, 1 listed below | `make coverage` |
-| mutants killed | every row killed or proved equivalent | 24 killed, 4 proved equivalent, 1 waived, 1 listed below | `make mutants` |
+| power-fail flush under continuing write misses | ends | 4,392 cycles | `sr2_power_fail_under_writes`, `make test` |
+| read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,216 array, 2,507 edge | `hr2_mshr_reservation`, `make test` |
+| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | misses by 25 ps, 1,905,790 cells, 388,503 flops | `make synth` |
+| edge build, same | 2.5 ns met | met with 82 ps to spare, 914,322 cells, 184,618 flops | `make synth` |
+| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.9% of 1,613 line points, 98.4% of 2,562 branches | `make coverage` |
+| test plan cover points met | every one | 61 of 61 | `make coverage` |
+| mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 
-With the unit testbenches added, coverage is 98.2% of lines and 98.3% of
-branches. `make coverage` took under 10 minutes with `JOBS=8` in a clean clone,
-most of it in the two testbench builds, and `.ci/run` took about 45 minutes in
-all. The synthesis figures are the tool's estimate after buffering.
+The synthesis figures are the tool's estimate after buffering. `make synth` also
+writes `units.txt` for each build, with the cells (from a second run that keeps
+every module apart), flops, macros and worst slack of every unit. That slack is
+by ideal clocks before the tool's repair, so it is far below the estimate above
+and only ranks the units. The array build's units, from `make synth`:
+
+| unit (instances) | cells | flops | macros | worst slack before repair |
+|---|---|---|---|---|
+| requester port (4) | 294,957 | 67,123 | 16 | -582 ps |
+| request crossbar (1) | 9,114 | 3,504 | 0 | 508 ps |
+| response return (1) | 6,531 | 1,320 | 0 | -156 ps |
+| slice bank (8) | 623,171 | 129,931 | 896 | -1,411 ps |
+| slice MSHR file (4) | 227,776 | 39,020 | 144 | -883 ps |
+| slice response queues (4) | 291,924 | 87,120 | 0 | -175 ps |
+| slice write-back buffer (4) | 32,548 | 8,211 | 104 | -453 ps |
+| rest of the slices (4) | 245,453 | 21,894 | 0 | -652 ps |
+| memory port (4) | 100,450 | 25,075 | 0 | 250 ps |
+| registers (1) | 22,597 | 5,300 | 0 | 51 ps |
+| top (1) | 28,517 | 5 | 0 | 838 ps |
+| all | 1,883,038 | 388,503 | 1,160 | -1,411 ps |
+
+With the unit testbenches added, coverage is 98.7% of lines and 98.4% of
+branches. `.ci/run` in a clean clone took 46 minutes and passed lint, test (212
+array and 103 edge runs, known ones included), elab, formal (18) and mutants (30).
+Its coverage step failed on 18 names that it read from the test plan's release
+audit table as cover points. That parsing was fixed, and `make coverage` alone
+then passed in a clean clone (318 passed, 61 of 61 cover points met). `make
+synth` took about 30 minutes for the array build and 15 for the edge build.
+
+## Layout and gate level
+
+The reduced configuration (`HydReducedCfg`: the array geometry with 64 sets, 4
+ways, 8 MSHRs, 4 write-back entries and 16 reorder entries) still synthesizes to
+about 1.8 million cells, because the request buffers, response queues and
+reorder entries keep their width at any set count. `make pnr` therefore lays it
+out unit by unit, each unit as its own top (`HYD_UNIT` in `syn/config.mk`) with
+the one `syn/hyd.sdc` at 400 MHz, and `syn/check_layout.py` fails on a missing
+report, an unrouted net, a router DRC violation or negative slack at the slow
+(WC) or fast (BC) corner. The figures below were measured by `make pnr` on the
+RTL before the bank-boundary and reservation changes of the slice (the crossbar,
+port, response return, memory port and registers are unchanged since).
+
+| unit | cells after layout | router DRC | WC setup | WC hold | BC setup | BC hold | run time |
+|---|---|---|---|---|---|---|---|
+| port | 56,693 | 0 | +75 ps | +73 ps | +414 ps | +30 ps | 15 min |
+| xbar | 48,828 | 0 | +837 ps | +25 ps | +1,182 ps | +18 ps | 6 min |
+| rsp (response return) | 22,154 | 0 | +39 ps | +43 ps | +274 ps | +30 ps | 5 min |
+| slice | 632,984 | 0 | **-637 ps** | +22 ps | +442 ps | +21 ps | 53 min |
+| mem | 21,328 | 0 | +424 ps | +38 ps | +463 ps | +25 ps | 6 min |
+| regs | 44,657 | 0 | +604 ps | +71 ps | +1,063 ps | +32 ps | 10 min |
+
+Every net of every unit is routed. `make pnr` fails, because the slice misses
+the slow corner.
+
+`make gate` takes the reduced top's synthesized netlist (same RTL as the layout
+above). `idle_hit_latency` passes on it (4,649 cycles, the same MEASURE lines as
+in RTL simulation), and started from X it leaves reset with all 76 control
+outputs known in each of the 2,000 cycles checked. The equivalence checker
+proved the synthesized netlists of all six units equal to their RTL, and the
+routed netlists of five (all but the slice). The proof of the whole reduced top
+gave no answer: it was killed for memory after about ten minutes at over 10 GB.
 
 ## Known issues
 
-A release needs each of these closed.
+There is no release yet. Each of these is open.
 
 - Hits wait longer than 40 cycles under 80% load (`load_80`, known in the test
-  list), 56 cycles in the mixed phase and 97 in the miss-heavy phase on the array
-  build. In the mixed phase the ten worst hits spend 8 to 25 cycles in the slice
-  response queue and 13 to 25 on R behind older lines, because oldest-first service
-  puts every older line ahead of a new hit, same-ID reads released by a returning
-  miss among them. In the miss-heavy phase they wait 41 to 75 cycles in the port
-  (the reorder buffer is full while an accepted AR waits for entries) or 32 to 63
-  at issue behind fill passes, which hold lookups off for two cycles each. On copies
-  of the design, starting reorder-buffer entries in ready order gave 46 cycles in
-  the mixed phase, and gating ARREADY on reorder-buffer room, as the plan states,
-  gave 79 in the miss-heavy phase. Both change the plan and need its review
-  first; `doc/architecture.rst` (Budgets, Load) gives the details.
-- The port accepts an AR into its two-entry queue while the reorder buffer is full,
-  where the plan says ARREADY falls. The wait then counts against the hit.
-- A freed MSHR is not always reserved for the oldest waiter. A bank holds one
-  reservation at a time and each takes about five cycles, so fills can free MSHRs
-  faster than waiters take them, and younger writes take those MSHRs from the pool
-  (`hr2_mshr_reservation`, 3,418 cycles against its bound of 3,400 on array and
-  2,793 against 2,720 on edge). For the same reason reads queued behind a full MSHR
-  take free MSHRs one per five cycles rather than at once (`hr7_head_rotation`,
-  452 cycles against 450). A queue head that waits for any MSHR issues only with a
-  reserved one, not with an unreserved free MSHR as the specification allows, and
-  no test reaches the cover point `head_takes_unreserved`.
-- With dirty caps of 0, 1 and 3, hits wait up to 705 cycles (`dr06_small_caps`,
-  known in the test list). Its unpaced narrow bursts keep R about 97% busy, beyond
-  the paced 80% load of the bound, so the test does not yet measure the bound at
-  that load.
-- The array build misses 400 MHz by 251 ps in the synthesis estimate (31 ps before
-  the hit path was rebuilt), while the edge build meets it with 18 ps to spare. The
-  latest paths run through a bank's issue choice into S1's MSHR match, from the
-  maintenance state (array) or the crossbar's request register (edge), and the
-  worst path before repair runs from bank 1's issue stage into bank 0's tag RAM,
-  across the bank boundary.
-- The request buffers, the response queues and the MSHRs' byte masks and poison
-  bits are flops, not RAMs behind the wrapper.
+  list): 56 cycles in the mixed phase and 93 in the miss-heavy phase on the array
+  build (57 and 98 on edge), or 56 and 113 counted from ARVALID. In the mixed
+  phase hits queue in the slice response queue and on R behind older lines,
+  because every stage serves the oldest first. In the miss-heavy phase they wait
+  at issue behind fill passes and the reserved lookups of queued reads. The
+  pipelined MSHR reservations that made `hr2_mshr_reservation` and
+  `hr7_head_rotation` pass raised the miss-heavy figure, and holding ARREADY low
+  behind a full reorder buffer lowered it again. Starting reorder entries in
+  ready order was reviewed and not built, because the slice queues and the return
+  path would need the same order. `doc/architecture.rst` (Budgets, Load) and
+  `doc/design_review.rst` (Closure changes) give the details.
+- A FIXED burst of 256 beats is one line piece and holds R for 256 cycles, and
+  with dirty caps of 0, 1 and 3 hits wait up to 705 cycles (`dr06_small_caps`,
+  known), because its unpaced narrow bursts keep R about 97% busy. R interleaves
+  other IDs only at line-piece boundaries, and the load test paces by lines, not
+  beats.
+- During FLUSH_ALL on the edge build with 64 sets dirty in every way, fill reads
+  stop for about 6,300 cycles until the walkers finish, so the reorder buffers
+  fill and every requester port stalls (`edge_shared_port`, known). The
+  specification says reads go on during FLUSH_ALL. The stall ends with the flush.
+- The reservation loop still has three order faults found by review (CR-12 to
+  CR-14 in `doc/design_review.rst`): an in-flight queue head's slot carries the
+  old head's stamp, a write miss in S1 can take an MSHR freed in that cycle ahead
+  of a waiting read, and both only delay a waiter within the tested bounds.
+- The array build misses 400 MHz by 25 ps in the synthesis estimate (`make
+  synth`), on the path from a partition's stash count through the stash grant
+  into a bank's S2 line-state register (251 ps before this round, 141 ps after
+  the reservation change and before the last issue-stage change). Two paths
+  still cross between the banks of a slice in one cycle, the split of the last
+  free MSHR and the partition counters' grants for the last line of a dirty cap,
+  because registering them either refused merges (miss-heavy hit wait 122 on
+  edge) or changes the cap rule.
+- Layout: the slice misses 400 MHz at the slow corner by 637 ps (the request
+  arriving at issue into S1's MSHR match and read-part registers, the maintenance
+  state into the same registers, and the response queue's read pointer into the
+  read beat output), and its layout takes 53 minutes. The reset and power-fail
+  synchronizers of the top are not laid out, and reset release is not timed.
+  The layout was run on the slice RTL from before its bank-boundary changes.
+- Equivalence of the whole reduced top is undecided (killed for memory), the
+  routed slice netlist is not proved, and the gate-level test and reset check ran
+  on a netlist from the RTL before this round of slice and port changes. Several
+  RTL lines read past the end of an array (synthesis warns of them), so those
+  proofs treat the RTL's X there as any value.
+- The request buffer's write store is declared as one array of 9,216 bits per
+  bank (2,304 per port), above the 4,096-bit rule for flops, and kept as flops
+  because every port can write an entry in the same cycle.
 - The reorder buffer and MSHR proofs are bounded (9 and 11 cycles), and the MSHR
   proof holds the reservation input at zero.
-- Mutant m10 (the round-robin arbiter falling back to fixed priority) survives and
-  is listed: since the hit path was rebuilt the arbiter serves only the memory port
-  and the MSHR file, and no test checks their grant order. The crossbar has no
-  mutant row, because no draw has picked one of its lines.
+- The crossbar has no mutant row, because no draw has picked one of its lines.
 - The model runs leave parts out (see `model/README.rst`): no run has the wait queue
   together with maintenance or fill errors.
-- Not run: place and route (`make pnr` does not exist yet), equivalence of a routed
-  netlist, and a gate-level test. Top-level tests run under the team's simulator;
-  Verilator runs them only in `make coverage`.
