@@ -151,8 +151,9 @@ out unit by unit, each unit as its own top (`HYD_UNIT` in `syn/config.mk`) with
 the one `syn/hyd.sdc` at 400 MHz, and `syn/check_layout.py` fails on a missing
 report, an unrouted net, a router DRC violation or negative slack at the slow
 (WC) or fast (BC) corner. The figures below were measured by `make pnr` on the
-RTL before the bank-boundary and reservation changes of the slice (the crossbar,
-port, response return, memory port and registers are unchanged since).
+RTL from before the latest changes to the slice (bank boundary, reservations),
+the port (ARREADY), the crossbar (per-slice copies) and the register block (APB
+start). Only the memory port and the response return are unchanged since.
 
 | unit | cells after layout | router DRC | WC setup | WC hold | BC setup | BC hold | run time |
 |---|---|---|---|---|---|---|---|
@@ -199,10 +200,10 @@ There is no release yet. Each of these is open.
   stop for about 6,300 cycles until the walkers finish, so the reorder buffers
   fill and every requester port stalls (`edge_shared_port`, known). The
   specification says reads go on during FLUSH_ALL. The stall ends with the flush.
-- The reservation loop still has three order faults found by review (CR-12 to
+- The reservation loop still has two order faults found by review (CR-12 and
   CR-14 in `doc/design_review.rst`): an in-flight queue head's slot carries the
-  old head's stamp, a write miss in S1 can take an MSHR freed in that cycle ahead
-  of a waiting read, and both only delay a waiter within the tested bounds.
+  old head's stamp, and a write miss in S1 can take an MSHR freed in that cycle
+  ahead of a waiting read. Both only delay a waiter within the tested bounds.
 - The array build misses 400 MHz by 25 ps in the synthesis estimate (`make
   synth`), on the path from a partition's stash count through the stash grant
   into a bank's S2 line-state register (251 ps before this round, 141 ps after
@@ -216,10 +217,11 @@ There is no release yet. Each of these is open.
   state into the same registers, and the response queue's read pointer into the
   read beat output), and its layout takes 53 minutes. The reset and power-fail
   synchronizers of the top are not laid out, and reset release is not timed.
-  The layout was run on the slice RTL from before its bank-boundary changes.
+  The layout and the gate-level checks were run on the RTL from before this
+  round's slice, port, crossbar and register changes.
 - Equivalence of the whole reduced top is undecided (killed for memory), the
-  routed slice netlist is not proved, and the gate-level test and reset check ran
-  on a netlist from the RTL before this round of slice and port changes. Several
+  routed slice netlist is not proved, and no gate-level run used the current
+  RTL. Several
   RTL lines read past the end of an array (synthesis warns of them), so those
   proofs treat the RTL's X there as any value.
 - The request buffer's write store is declared as one array of 9,216 bits per
