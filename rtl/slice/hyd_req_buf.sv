@@ -51,7 +51,6 @@ module hyd_req_buf
   localparam int unsigned PerKind = NumPorts * Depth;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
 
-
   function automatic int unsigned entry_index(int unsigned kind, int unsigned port, int unsigned k);
     return kind * PerKind + port * Depth + k;
   endfunction

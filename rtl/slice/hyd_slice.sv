@@ -758,10 +758,10 @@ module hyd_slice
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_boundary_assert
     assert property (wbb_want[bank] |-> wbb_may_want[bank])
     else $error("hyd_slice: bank %0d asked for a write-back entry without its hint", bank);
-    // The release of an MSHR reaches its own bank in the cycle of the pass
-    assert property (mshr_release == (bank_release[0] | bank_release[1]))
-    else $error("hyd_slice: MSHR release lost at the bank boundary");
   end
+  // The release of an MSHR reaches its own bank in the cycle of the pass
+  assert property (mshr_release == (bank_release[0] | bank_release[1]))
+  else $error("hyd_slice: MSHR release lost at the bank boundary");
 
   assert property (!$isunknown(power_fail_i))
   else $error("hyd_slice: unknown power-fail input");

@@ -25,7 +25,6 @@ module hyd_xbar #(
   localparam int unsigned SliceSelWidth = $clog2(NumSlices);
   localparam int unsigned SliceIdxWidth = (NumSlices > 1) ? SliceSelWidth : 1;
 
-
   logic [NumPorts-1:0][SliceIdxWidth-1:0] target_slice;
   logic [NumSlices-1:0][NumPorts-1:0] valid_q;
   logic [NumPorts-1:0][LineMaskWidth-1:0] mask_q;
