@@ -139,7 +139,10 @@ endef
 define top_result
 if [ $(7) -eq 0 ] && grep -q "^PASS $(3)\b" $(6) && ! grep -q '^FAIL' $(6); then result=pass; \
 elif [ $(7) -eq 124 ]; then result="time-out after $(TEST_TIMEOUT) s"; \
-else result="$$(grep -m 1 -E '^FAIL|ERROR|Error' $(6) | cut -c 1-120)"; result="$${result:-exit $(7)}"; fi; \
+else result="$$( { grep -m 1 '^FAIL' $(6) || grep -m 1 -E 'ERROR|Error' $(6); } | cut -c 1-160)"; \
+  result="$${result:-exit $(7)}"; \
+  other=$$(grep -E 'Assertion failed|%Error' $(6) | grep -v -E 'hyd_env\.(finish|fail_now)' | head -n 1 | cut -c 1-120); \
+  [ -z "$$other" ] || result="$$result; also $$other"; fi; \
 file=$(OUT)/results/$(1)/$(if $(filter $(TEST_GROUP),$(1)),,$(2).)$(3).$(4); \
 if [ "$(5)" = known ]; then \
   listed=$$(awk -v test=$(3) -v build=$(2) '$$1 == test && $$2 == build && $$4 == "known" \
@@ -209,8 +212,9 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 
 # Formal
 # Each proof runs in SymbiYosys and its properties run again as concurrent
-# assertions in the simulator, on random stimulus. Every proof is unbounded
-# (mode prove), so none states a depth. formal/README.rst lists them.
+# assertions in the simulator, on random stimulus. formal/README.rst lists them
+# with their depths: the reorder buffer and MSHR proofs are bounded, the others
+# are unbounded.
 FORMAL_OUT := $(ABS_OUT)/formal
 FORMAL_PROOFS := hash xbar rsp-return fifo mem-hold
 FORMAL_BENCHES := xbar rsp-return fifo mem-hold

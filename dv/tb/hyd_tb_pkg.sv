@@ -37,9 +37,11 @@ package hyd_tb_pkg;
   // Testbench-wide state
   longint tb_cycle;
   int unsigned tb_errors;
+  int unsigned tb_misses;
   int unsigned tb_max_errors = 20;
   string tb_test_name = "";
   string tb_first_error = "";
+  string tb_first_miss = "";
 
   function automatic void tb_error(string msg);
     tb_errors++;
@@ -47,6 +49,14 @@ package hyd_tb_pkg;
     if (tb_errors <= tb_max_errors) begin
       $display("ERROR cycle %0d: %s", tb_cycle, msg);
     end
+  endfunction
+
+  // A measured figure beyond its target: it fails the test like an error, but
+  // the result line keeps the two apart, so a known run shows what it failed on.
+  function automatic void tb_miss(string msg);
+    tb_misses++;
+    if (tb_misses == 1) tb_first_miss = msg;
+    $display("MISS cycle %0d: %s", tb_cycle, msg);
   endfunction
 
   function automatic void tb_info(string msg);

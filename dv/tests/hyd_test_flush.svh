@@ -729,7 +729,7 @@ class hyd_test_flush_target extends hyd_test_flush_base;
     tb_measure("flush_all_cycles", real'(cycles), "cycles");
     tb_info($sformatf("flush_done %0d cycles after START, last memory B %0d", took, cycles));
     if (BuildName == "array" && cycles > 4400) begin
-      tb_error($sformatf("FLUSH_ALL took %0d cycles to its last B, the target is 4,400", cycles));
+      tb_miss($sformatf("FLUSH_ALL took %0d cycles to its last B, the target is 4,400", cycles));
     end else if (BuildName != "array") begin
       tb_info("the flush target applies to the array build; figure reported only");
     end

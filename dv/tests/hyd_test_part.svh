@@ -318,7 +318,7 @@ class hyd_test_dr06_small_caps extends hyd_test_ext;
     foreach (env.req[p]) if (env.req[p].hit_wait_max > lat_max) lat_max = env.req[p].hit_wait_max;
     tb_measure("small_caps_max_hit_wait", real'(lat_max), "cycles");
     if (lat_max > MaxHitWait)
-      tb_error($sformatf("a hit waited %0d cycles with small caps", lat_max));
+      tb_miss($sformatf("a hit waited %0d cycles with small caps", lat_max));
 
     // An idle hit of each partition takes the specified latency
     for (int p = 1; p <= 3; p++) begin

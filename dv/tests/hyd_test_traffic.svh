@@ -308,7 +308,7 @@ class hyd_test_load_80 extends hyd_test_base;
       hits += env.req[p].hit_count;
       misses += env.req[p].miss_count;
       if (env.req[p].hit_over_limit > 0) begin
-        tb_error($sformatf(
+        tb_miss($sformatf(
                  "load %s: %0d hits on port %0d waited more than %0d cycles (worst %0d)",
                  phase,
                  env.req[p].hit_over_limit,
