@@ -41,8 +41,7 @@ Plan review
        entry.
      - ``dr01_read_then_write``, slice unit test ``dr1``. Pipeline model,
        rule ``FILLS_NOT_HELD`` (case 11), and message model, rule
-       ``READS_BLOCK_WRITES`` (case 8). ``dr_model_8`` and ``dr_model_11``
-       (not written yet).
+       ``READS_BLOCK_WRITES`` (case 8). ``dr_model_8`` and ``dr_model_11``.
    * - DR-2
      - Dirty line X sits in write-back entry e while e drains. A miss on X
        starts copying from e, but e's last W beat frees it first, victim Y
@@ -52,7 +51,7 @@ Plan review
        both its W beats and the copy.
      - ``dr02_write_to_evicting_line``, ``random_traffic`` with memory
        backpressure, slice unit test ``dr2``. Message model, rule
-       ``COPY_PENDING_BIT`` (case 5). ``dr_model_5`` (not written yet).
+       ``COPY_PENDING_BIT`` (case 5). ``dr_model_5``.
    * - DR-3
      - A partial write miss sends its fill read. A full-line write to the
        same line merges, the line was called complete, and the MSHR was
@@ -63,7 +62,7 @@ Plan review
        has arrived.
      - ``dr03_full_write_into_fetching_mshr``, slice unit test ``dr3``.
        Message model, rule ``FULL_WRITE_WAITS_FILL`` (case 7).
-       ``dr_model_7`` (not written yet).
+       ``dr_model_7``.
    * - DR-4
      - A WRAP read that starts in the upper half of a line has that line's
        two halves first and last in the burst, so the reorder buffer waited
@@ -98,7 +97,7 @@ Plan review
      - serious
      - A running maintenance operation keeps the walker's guaranteed slot,
        and a power-fail flush ranks directly below fill passes.
-     - ``dr07_flush_at_cap`` (known failure in the array build), slice unit
+     - ``dr07_flush_at_cap``, slice unit
        test ``flush_writes``, throttle unit bench ``maint_ctrl``.
    * - DR-8
      - flush_done waited for an empty write-back path, which never comes
@@ -109,8 +108,8 @@ Plan review
      - MSHRs holding written bytes get a flush mark at the start and are
        written through. Done means the walker finished, the marked MSHRs
        retired, and the B of the last write-back queued by then returned.
-     - ``dr08_flush_partial_misses``, ``dr08_flush_with_writes`` (known
-       failure), slice unit test ``flush_pending``. Message model, rule
+     - ``dr08_flush_partial_misses``, ``dr08_flush_with_writes``, slice unit
+       test ``flush_pending``. Message model, rule
        ``FLUSH_HOLDS_WRITES`` (case 1).
    * - DR-9
      - An uncorrectable word lost its mark when its line passed through the
@@ -127,7 +126,7 @@ Plan review
      - serious
      - The written bytes go to memory with their byte mask as WSTRB, and the
        event follows that write's B.
-     - ``dr10_fill_error_window`` (known failure on ERR_COUNT), slice unit
+     - ``dr10_fill_error_window``, slice unit
        test ``events``.
    * - DR-11
      - A bank map write that held WREADY low could never see an idle cache
@@ -159,7 +158,7 @@ Plan review
      - serious
      - A dirty vector per bank with a two-level find-first, so the walker
        skips clean sets.
-     - ``flush_target`` (known failure, 4,680 cycles), ``dr14_flush_packed``,
+     - ``flush_target``, ``dr14_flush_packed``,
        slice unit test ``walk_rate``, throttle unit bench ``dirty_vec``.
    * - DR-15
      - 1,536 completion-queue lines missed on first touch, against the 250
@@ -177,7 +176,7 @@ Plan review
      - A miss copies from the youngest matching entry.
      - ``dr16_youngest_copy``, slice unit tests ``youngest`` and
        ``youngest_cap``. Message model, rule ``COPY_YOUNGEST`` (case 6).
-       ``dr_model_6`` (not written yet).
+       ``dr_model_6``.
 
 Second review
 -------------
@@ -201,9 +200,9 @@ Second review
        are held in the request buffers until every MSHR with written bytes
        has retired and every queued write-back has its B. flush_done then
        rises and the writes are released.
-     - ``sr1_flush_done_pending_write`` (known failure), slice unit tests
+     - ``sr1_flush_done_pending_write``, slice unit tests
        ``flush_pending`` and ``flush_hold``. Message model, rule
-       ``FLUSH_HOLDS_WRITES`` (case 1). ``dr_model_1`` (not written yet).
+       ``FLUSH_HOLDS_WRITES`` (case 1). ``dr_model_1``.
    * - SR-2
      - Power fails with 2,048 dirty lines per slice while four ports stream
        full-line write misses. Every fill pass writes through and needs a
@@ -214,7 +213,7 @@ Second review
      - During a power-fail flush the walker has first claim on freed
        write-back entries, and during a software FLUSH_ALL it gets at least
        every second freed entry.
-     - ``sr2_power_fail_under_writes`` (known failure), throttle unit bench
+     - ``sr2_power_fail_under_writes``, throttle unit bench
        ``maint_ctrl``. The models cannot show this, because it is a question
        of rate.
    * - SR-3
@@ -241,7 +240,7 @@ Second review
        dirty-vector writes.
      - ``sr4_flush_inflight_dirty``, throttle unit bench ``maint_ctrl``.
        Pipeline model, rule ``WALKER_WAITS_FOR_PIPE`` (case 9).
-       ``dr_model_9`` (not written yet).
+       ``dr_model_9``.
    * - SR-5
      - With traffic stopped, a partial write still waited for its fill when
        CLEAN_INV of everything started. The fill came back after the walker
@@ -382,7 +381,7 @@ rule.
        has a write outstanding on the memory port.
      - Message model (case 4) and pipeline model (case 13), rule
        ``TRACKER_HOLDS_FILL``. The held-fill phase of the memory port unit
-       testbench. ``dr_model_4`` and ``dr_model_13`` (not written yet).
+       testbench. ``dr_model_4`` and ``dr_model_13``.
    * - PM-2
      - Two partial writes hit clean lines of different sets in consecutive
        cycles with one line left under the cap. The count changed only at
@@ -391,7 +390,7 @@ rule.
      - The dirty count changes with the S1 decision, and each bank's check
        includes the other bank's decision of the same cycle.
      - Pipeline model, rule ``COUNT_AT_DECISION`` (case 10). Throttle unit
-       bench ``part_counters``. ``dr_model_10`` (not written yet).
+       bench ``part_counters``. ``dr_model_10``.
    * - PM-3
      - With two write-back entries free, a write hit that will write through
        and a fill pass that needs two entries issue in consecutive cycles.
@@ -400,8 +399,7 @@ rule.
      - serious
      - Write-back entries are reserved at issue for the worst case and
        returned in S1 when not used.
-     - Pipeline model, rule ``RESERVE_AT_ISSUE`` (case 12). ``dr_model_12``
-       (not written yet).
+     - Pipeline model, rule ``RESERVE_AT_ISSUE`` (case 12). ``dr_model_12``.
    * - PM-4
      - A read hit is followed one cycle later by a partial write to the same
        line. The write takes its place in slice order in S1 while the read

@@ -3,8 +3,9 @@ Hydroid LLC test plan
 
 We verify the cache at the top level against one transaction-level reference
 model, written from the interface specification without reading the RTL.
-Only the hardest units (requester port, slice, registers) also get a
-testbench of their own. Expected values always come from the reference
+Six units also get a testbench of their own: the requester port, the
+crossbar, the slice, the throttle and maintenance units, the memory port and
+the registers. Expected values always come from the reference
 model or an independent calculation, never from the design.
 
 Testbench
@@ -508,12 +509,16 @@ Formal and model runs
 crossbar delivers every request once to its slice and keeps credits, that
 the response return loses and duplicates no beat, keeps a line's two beats
 together and grants a waiting slice within six cycles, that the FIFO keeps
-order, and that the memory port never issues a fill read of a line while a
-write of that line waits for its B. The proofs are unbounded and listed with
-their configurations in ``formal/README.rst``. Ordering in the reorder buffer
-and MSHR and write-back buffer ownership are not proved yet and are checked
-only by simulation. The protocol models run through ``make model`` outside
-CI, with the wait queue, MSHR reservations and same-ID parking included.
+order, that the memory port never issues a fill read of a line while a
+write of that line waits for its B, that the wait queue keeps its order and
+issues each read once, and that the round-robin arbiter grants in rotation order.
+These proofs are unbounded. The reorder buffer's same-ID order and the
+MSHR and write-back buffer ownership rules are proved only to a bound (9 and
+11 cycles from reset), and the MSHR proof holds the reservation input at
+zero. ``formal/README.rst`` lists every proof with its configuration,
+engine, depth and run time. The protocol models run through ``make model``
+outside CI, with the wait queue, MSHR reservations and same-ID parking
+included.
 
 Coverage
 --------
