@@ -136,6 +136,12 @@ class hyd_mem_slave;
   bit check_ready_high;
   int unsigned writes_outstanding;
 
+  // RREADY or BREADY may drop only while a run of error responses has filled the port's
+  // error queue. The queue is not visible here, so a drop is allowed for this many cycles
+  // after the last error response the port took.
+  int unsigned ready_drop_window = 16;
+  longint last_error_cycle;
+
   // Counters
   longint ar_count;
   longint aw_count;
@@ -146,6 +152,10 @@ class hyd_mem_slave;
   longint unexpected_partial;
   int unsigned max_slice_reads;
   longint busy_w_cycles;
+  longint r_error_beats;
+  longint b_errors;
+  longint r_ready_low;
+  longint b_ready_low;
 
   function new(int port_index, hyd_dram store);
     port = port_index;
@@ -164,6 +174,7 @@ class hyd_mem_slave;
     r_locked = 0;
     writes_outstanding = 0;
     check_ready_high = 0;
+    last_error_cycle = -1;
     dram.reads_pending.delete();
     dram.writes_pending.delete();
     vif.rsp <= '0;
@@ -266,6 +277,10 @@ class hyd_mem_slave;
 
     if (s.r_valid && q.r_ready) begin
       r_beats++;
+      if (s.r.resp[1]) begin
+        r_error_beats++;
+        last_error_cycle = tb_cycle;
+      end
       reads[r_current].beat++;
       if (reads[r_current].beat == 2) begin
         dram.reads_pending[reads[r_current].line]--;
@@ -303,20 +318,40 @@ class hyd_mem_slave;
       w_beats++;
     end
     if (q.w_valid) busy_w_cycles++;
-    if (check_ready_high && (!q.r_ready || !q.b_ready)) begin
-      tb_error($sformatf(
-               "memory port %0d: RREADY %0d BREADY %0d after reset", port, q.r_ready, q.b_ready));
-    end
 
     if (s.b_valid && q.b_ready) begin
+      if (s.b.resp[1]) begin
+        b_errors++;
+        last_error_cycle = tb_cycle;
+      end
       dram.writes_pending[bs[b_current].line]--;
       bs.delete(b_current);
       b_current = -1;
       b_count++;
       writes_outstanding--;
     end
+    check_ready(q);
 
     complete_writes();
+  endfunction
+
+  // High after reset, low only shortly after error responses
+  function void check_ready(hyd_mem_axi_req_t q);
+    bit after_errors;
+    if (!check_ready_high) return;
+    if (!q.r_ready) r_ready_low++;
+    if (!q.b_ready) b_ready_low++;
+    after_errors = last_error_cycle >= 0 && tb_cycle - last_error_cycle <= ready_drop_window;
+    if ((!q.r_ready || !q.b_ready) && !after_errors) begin
+      tb_error($sformatf(
+               "memory port %0d: RREADY %0d BREADY %0d after reset, %s",
+               port,
+               q.r_ready,
+               q.b_ready,
+               last_error_cycle < 0 ? "with no error response taken" : $sformatf(
+                   "%0d cycles after the last error response", tb_cycle - last_error_cycle)
+               ));
+    end
   endfunction
 
   // Apply a write once its address and both data beats are in
