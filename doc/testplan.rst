@@ -909,6 +909,122 @@ the audit. Their status is the one in the test list.
        one whose setup cycle falls while the reset release passes the
        synchronizer takes at most two more wait states.
 
-Some rules have no test yet. No test
-lets an injected error land on traffic, and the saturation of ERR_COUNT and
-of the counters is not reached.
+Rules added for release
+-----------------------
+
+A second pass over the specification found seven rules that no top-level test
+gated. Each now has a test of its own in both builds, with expected values
+from the reference model and the specification's text. The memory model's
+ready check was also brought in line with the memory port rules. RREADY and
+BREADY may now be low after reset only within 16 cycles of an error response
+that the port took, because the specification lets a port drop them only
+while a run of error responses has filled its error queue, "for a few
+cycles". Without error responses the check is as strict as before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Test
+     - Array
+     - Edge
+     - Stimulus and check
+   * - ``gaps_inject_traffic``
+     - pass
+     - pass
+     - ERR_INJECT is written 10 cycles into random reads and partial writes
+       on 24 lines of one slice and 24 of the others, so it lands on the
+       slice's first fills and writes. Writes never touch word 0. A single-bit
+       injection must leave every read OKAY with the model's data, a
+       double-bit one must turn exactly one line into SLVERR on every beat
+       (and no other line), and a tag injection under reads of the slice
+       must answer SLVERR only there. In each case ERR_STATUS, ERR_COUNT
+       (the one kind counts, the others stay 0) and the log (kind, slice,
+       set and a line of the traffic) are checked after a sweep read of
+       every line.
+   * - ``gaps_inject_partial``
+     - known
+     - known
+     - A double-bit injection on an idle slice, followed by a write of word
+       3 of a resident line. The specification corrupts word 0 of the line
+       written, so the next read must answer SLVERR and the error must be
+       logged. It reads OKAY and nothing is logged.
+   * - ``gaps_counter_exact``
+     - pass
+     - pass
+     - 64 two-line reads of partition 2, cold and then hot, then 128 narrow
+       single-piece reads, count exactly 128 misses and 128 hits per pass in
+       CNT_READ_MISS and CNT_READ_HIT, and a write of any value clears only
+       its own register. Six fill errors (SLVERR and DECERR) count exactly
+       6 in ERR_COUNT 3, and one CLEAN of five lines whose write-backs fail
+       counts exactly 5 in ERR_COUNT 4.
+   * - ``gaps_mem_error_queue``
+     - pass
+     - pass
+     - 24 fills per slice are held at the memory and released together, two
+       of three failing. Then a CLEAN of 16 dirty lines per slice whose B
+       all carry SLVERR and 24 reads per slice whose fills all fail are
+       held and released in one cycle. RREADY or BREADY must drop at least
+       once, and only within the ready check's window (48 low cycles in the
+       array build, 28 in the edge build). ERR_COUNT 3 and 4 must equal the
+       number of failed fills and write-backs, and every line then reads
+       back the model's data.
+   * - ``gaps_log_order``
+     - pass
+     - pass
+     - Lines with one corrected word in each bank of each slice. Two ports
+       read two of them with their AR handshakes in one cycle, each way
+       round, and the log must name the lower slice, or bank 0 within a
+       slice. A tag parity line is then read 4 cycles before to 8 cycles
+       after a corrected line of the other bank. The tag error must stay in
+       the log up to an offset exactly one larger when it is in bank 0 than
+       when it is in bank 1 (2 and 1 measured), which is the tag of bank 0,
+       data of bank 0, tag of bank 1, data of bank 1 order. Both errors count
+       in every trial.
+   * - ``gaps_cap_below_wm``
+     - pass
+     - pass
+     - Partition 3 with a cap share of 4 and a watermark share of 8 fills
+       its cap in every slice and then waits 3,000 cycles. No memory write
+       may occur and the dirty lines must stay out of memory. Write misses
+       and write hits on clean lines must then be written through, one
+       memory write each, with CNT_DIRTY unchanged. After a CLEAN of the
+       partition, writes dirty lines again.
+   * - ``gaps_fill_after_b``
+     - pass
+     - pass
+     - In each slice a dirty line is evicted while its memory port holds
+       every B. A read of that line and then reads of four other lines of
+       the slice, with other IDs, are issued. The four must complete while
+       the B is held, the first must not be fetched until the B is
+       released, and all return the model's data.
+   * - ``gaps_fixed_max``
+     - pass
+     - pass
+     - FIXED bursts of 16 beats, the longest that AXI4 allows, as writes and
+       reads of 1 to 32 bytes a beat, aligned and not. Each is one line piece, so
+       writes land in beat order and every read beat carries the same
+       bytes. A FIXED hit must pass another ID's two-line burst whose second
+       line misses, between its two pieces. Another ID's hit must not wait
+       for a FIXED miss, a younger read of the same ID must wait for it,
+       and no beat of another burst may fall inside a FIXED burst.
+
+The new tests were run with ``make test-run-<name>.<seed>.gate`` on seeds 1
+and 2 in both builds. After the change to the memory model's ready check,
+``random_traffic``, every ``err_`` test, ``rel_err_count_evict`` and
+``rel_mem_port_rules`` were run again on their listed seeds and pass.
+
+A FIXED burst of 256 beats, as in the design review's CR-1, breaks the AXI4
+limit of 16 beats for FIXED, and the specification leaves an illegal burst
+undefined. The test therefore covers the 16-beat case only.
+
+The saturation of ERR_COUNT, CNT_READ_HIT and CNT_READ_MISS is not reached.
+The counters are 32 bits wide, reset to 0, and any write clears them, so
+software can't preset them near the top. A partition's read counters grow by
+at most two per slice per cycle (eight per cycle in the array build), so
+2^32 counts take more than 500 million cycles, far beyond a simulation.
+``gaps_counter_exact`` checks exact counts and the clear instead.
+
+The slice-before-memory-port part of the log order has no test. A memory
+error reaches the log a few cycles after its response, depending on the
+error queues, so a test can't place it in the same cycle as a slice error.
