@@ -471,12 +471,11 @@ with the fixes below, and P4 was built only where the findings allow it.
    * - CR-1
      - A FIXED burst of 256 beats is one line piece and holds R for 256
        cycles, and a hit of another ARID behind it waits about 260 cycles.
-       The load pacing counts such a burst as one line, so it is legal at
-       80% load. Starting in ready order does not change it.
-     - minor
-     - None yet. Letting another ARID interleave inside a piece longer than
-       two beats, and pacing the load by beats, are listed in the README.
-     - not written yet
+     - none
+     - AXI4 limits a FIXED burst to 16 beats, and the specification leaves
+       an illegal burst undefined, so this case cannot arise from a legal
+       requester. The longest legal FIXED burst holds R for 16 cycles.
+     - ``gaps_fixed_max``
    * - CR-2
      - With P1 alone the mixed-phase worst hit is still 46 cycles, because
        the slice response queues and the return path serve the oldest stamp
