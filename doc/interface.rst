@@ -828,9 +828,9 @@ cycle.
 
 ERR_INJECT places errors for tests. A write arms it, and the next data or tag
 write in the chosen slice flips one bit (DOUBLE low) or two bits (DOUBLE
-high). A data injection corrupts word 0 (bytes 0 to 7) of the line written,
-so a test arms it and then writes a full line to the chosen slice on an
-otherwise idle cache. Parity cannot see two flipped tag bits, so a tag
+high). A data injection corrupts the lowest 64-bit word that the write
+stores, which is word 0 (bytes 0 to 7) when the whole line is written, so a
+test arms it and then writes to the chosen slice on an otherwise idle cache. Parity cannot see two flipped tag bits, so a tag
 injection uses one bit.
 
 ``irq_o`` is high while any bit of IRQ_STATUS is set whose IRQ_ENABLE bit is

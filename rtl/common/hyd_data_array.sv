@@ -44,6 +44,20 @@ module hyd_data_array #(
     );
   end
 
+  // Injection goes into the lowest word written, so that a write of part of a
+  // line still carries it (word 0 for a whole line).
+  logic [WordsPerLine-1:0] inject_word;
+
+  always_comb begin
+    inject_word = '0;
+    for (int word = WordsPerLine - 1; word >= 0; word--) begin
+      if (word_we_i[word]) begin
+        inject_word = '0;
+        inject_word[word] = 1'b1;
+      end
+    end
+  end
+
   // Poison and error injection
   always_comb begin
     stored_code = write_code;
@@ -51,12 +65,14 @@ module hyd_data_array #(
       if (wpoison_i[word]) begin
         stored_code[word][WordWidth+1:WordWidth] = ~write_code[word][WordWidth+1:WordWidth];
       end
+      if (inject_word[word]) begin
+        case (inject_e'(inject_i))
+          InjectSingle: stored_code[word][0] = ~stored_code[word][0];
+          InjectDouble: stored_code[word][1:0] = ~stored_code[word][1:0];
+          default: ;
+        endcase
+      end
     end
-    case (inject_e'(inject_i))
-      InjectSingle: stored_code[0][0] = ~stored_code[0][0];
-      InjectDouble: stored_code[0][1:0] = ~stored_code[0][1:0];
-      default: ;
-    endcase
   end
 
   hyd_ram_1p #(
