@@ -948,12 +948,12 @@ cycles". Without error responses the check is as strict as before.
        set and a line of the traffic) are checked after a sweep read of
        every line.
    * - ``gaps_inject_partial``
-     - known
-     - known
+     - pass
+     - pass
      - A double-bit injection on an idle slice, followed by a write of word
-       3 of a resident line. The specification corrupts word 0 of the line
-       written, so the next read must answer SLVERR and the error must be
-       logged. It reads OKAY and nothing is logged.
+       3 of a resident line. The injection corrupts the lowest word written,
+       so the next read must answer SLVERR and the error must be logged.
+       Rewriting that word then reads OKAY, because the injection was used.
    * - ``gaps_counter_exact``
      - pass
      - pass

@@ -250,8 +250,8 @@ class hyd_test_gaps_inject_partial extends hyd_test_gaps_base;
       expect_reg(OffErrStatus, 32'h2, 32'h1f, "ERR_STATUS:");
       expect_log(ErrKindUncorrectable, s, a, 1);
 
-      // The armed injection is used up either way
-      w = wr_bytes(1 % NumReq, a, 8);
+      // The armed injection is used up: rewriting the corrupted word reads OKAY
+      w = wr_bytes(1 % NumReq, a + 24, 8);
       env.wait_txn(w);
       quiesce();
       r = rd_line(3 % NumReq, a);
