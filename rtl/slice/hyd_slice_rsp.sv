@@ -38,6 +38,11 @@ module hyd_slice_rsp
   localparam int unsigned MshrSource = BanksPerSlice;
   localparam int unsigned SourceBits = 2;
 
+  function automatic logic goes_first(logic [AgeWidth-1:0] age, logic [AgeWidth-1:0] other_age,
+                                      logic lower);
+    return age_older(age, other_age) || ((age == other_age) && lower);
+  endfunction
+
   logic [NumPorts-1:0] port_idle;
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
@@ -46,6 +51,19 @@ module hyd_slice_rsp
     logic [NumSources-1:0] pop;
     logic [NumSources-1:0] empty;
     hyd_rsp_line_t [NumSources-1:0] head;
+    logic [NumSources-1:0] head_valid_q;
+    hyd_rsp_line_t [NumSources-1:0] head_q;
+    logic [NumSources-1:0][NumSources-1:0] before_q;
+    logic [NumSources-1:0] head_load;
+    logic [NumSources-1:0] valid_next;
+    hyd_rsp_line_t [NumSources-1:0] head_next;
+    hyd_rsp_line_t [NumSources-1:0] load_line;
+    logic [NumSources-1:0][AgeWidth-1:0] stay_age;
+    logic [NumSources-1:0][NumSources-1:0] before_next;
+    logic [NumSources-1:0] store_push;
+    logic [NumSources-1:0] store_pop;
+    logic [NumSources-1:0] store_empty;
+    hyd_rsp_line_t [NumSources-1:0] store_head;
     logic busy_q;
     logic hold_q;
     logic [SourceBits-1:0] source_q;
@@ -60,52 +78,125 @@ module hyd_slice_rsp
     logic ack_turn_q;
 
     // Read queues
-    for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank_queue
+    // Each queue's oldest line sits in a head register in front of a store one
+    // entry shorter, so the beat output and the age order start at flops.
+    for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank_push
       assign push[bank] = bank_rd_push_i[bank] && (bank_rd_port_i[bank] == PortIdWidth'(port));
       assign push_line[bank] = bank_rd_line_i[bank];
-
-      hyd_fifo #(
-          .Depth(RspDepth),
-          .T(hyd_rsp_line_t)
-      ) u_rd_queue (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .push_i (push[bank]),
-          .data_i (push_line[bank]),
-          .full_o (),
-          .pop_i  (pop[bank]),
-          .data_o (head[bank]),
-          .empty_o(empty[bank]),
-          .count_o()
-      );
     end
 
     assign push[MshrSource] = mshr_rd_push_i && (mshr_rd_port_i == PortIdWidth'(port));
     assign push_line[MshrSource] = mshr_rd_line_i;
 
-    hyd_fifo #(
-        .Depth(MshrRspDepth),
-        .T(hyd_rsp_line_t)
-    ) u_mshr_queue (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (push[MshrSource]),
-        .data_i (push_line[MshrSource]),
-        .full_o (),
-        .pop_i  (pop[MshrSource]),
-        .data_o (head[MshrSource]),
-        .empty_o(empty[MshrSource]),
-        .count_o()
-    );
+    for (genvar queue = 0; queue < NumSources; queue++) begin : gen_store
+      localparam int unsigned StoreDepth = ((queue == MshrSource) ? MshrRspDepth : RspDepth) - 1;
+      localparam int unsigned PtrWidth = (StoreDepth > 1) ? $clog2(StoreDepth) : 1;
+      localparam int unsigned CountWidth = $clog2(StoreDepth + 1);
+      localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(StoreDepth - 1);
 
-    // Oldest head first; equal stamps come from one burst and go by queue index
+      hyd_rsp_line_t store_q[StoreDepth];
+      logic [PtrWidth-1:0] read_ptr_q;
+      logic [PtrWidth-1:0] write_ptr_q;
+      logic [CountWidth-1:0] count_q;
+
+      assign store_empty[queue] = count_q == '0;
+      assign store_head[queue]  = store_q[read_ptr_q];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_ptr_q <= '0;
+          write_ptr_q <= '0;
+          count_q <= '0;
+        end else begin
+          if (store_push[queue]) begin
+            write_ptr_q <= (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
+          end
+          if (store_pop[queue]) begin
+            read_ptr_q <= (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
+          end
+          if (store_push[queue] && !store_pop[queue]) begin
+            count_q <= count_q + 1'b1;
+          end else if (!store_push[queue] && store_pop[queue]) begin
+            count_q <= count_q - 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (store_push[queue]) begin
+          store_q[write_ptr_q] <= push_line[queue];
+        end
+      end
+
+`ifndef SYNTHESIS
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          store_push[queue] && (count_q == CountWidth'(StoreDepth)) |-> store_pop[queue])
+      else $error("hyd_slice_rsp: read queue overflow");
+`endif
+    end
+
+    // Head registers
+    // A push goes straight to the head while the head is free or leaving with
+    // nothing stored behind it.
+    always_comb begin
+      for (int unsigned queue = 0; queue < NumSources; queue++) begin
+        load_line[queue] = store_empty[queue] ? push_line[queue] : store_head[queue];
+        stay_age[queue] = head_valid_q[queue] ? head_q[queue].age : load_line[queue].age;
+        head_load[queue] = !head_valid_q[queue] || pop[queue];
+        store_pop[queue] = pop[queue] && !store_empty[queue];
+        store_push[queue] = push[queue] && !(head_load[queue] && store_empty[queue]);
+        head_next[queue] = head_load[queue] ? load_line[queue] : head_q[queue];
+        valid_next[queue] = head_load[queue] ? (!store_empty[queue] || push[queue]) :
+            head_valid_q[queue];
+      end
+    end
+
+    // Age order of the next heads, registered beside them. Equal stamps come
+    // from one burst and go by queue index. At most one queue pops, and the
+    // pop only picks among orders worked out without it, because it follows
+    // RREADY late in the cycle.
+    always_comb begin
+      for (int unsigned queue = 0; queue < NumSources; queue++) begin
+        for (int unsigned other = 0; other < NumSources; other++) begin
+          automatic logic stay_order;
+          automatic logic queue_pops_order;
+          automatic logic other_pops_order;
+          stay_order = goes_first(stay_age[queue], stay_age[other], queue < other);
+          queue_pops_order = goes_first(load_line[queue].age, stay_age[other], queue < other);
+          other_pops_order = goes_first(stay_age[queue], load_line[other].age, queue < other);
+          before_next[queue][other] = (queue != other) && (pop[queue] ? queue_pops_order :
+              (pop[other] ? other_pops_order : stay_order));
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q <= '0;
+        before_q <= '0;
+      end else begin
+        head_valid_q <= valid_next;
+        before_q <= before_next;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned queue = 0; queue < NumSources; queue++) begin
+        if (head_load[queue]) begin
+          head_q[queue] <= head_next[queue];
+        end
+      end
+    end
+
+    assign empty = ~head_valid_q;
+    assign head  = head_q;
+
+    // Oldest head first
     always_comb begin
       for (int unsigned candidate = 0; candidate < NumSources; candidate++) begin
         oldest[candidate] = !empty[candidate];
         for (int unsigned other = 0; other < NumSources; other++) begin
-          if (other != candidate && !empty[other] && (age_older(
-                  head[other].age, head[candidate].age
-              ) || ((head[other].age == head[candidate].age) && (other < candidate)))) begin
+          if (!empty[other] && before_q[other][candidate]) begin
             oldest[candidate] = 1'b0;
           end
         end
@@ -225,6 +316,19 @@ module hyd_slice_rsp
     end
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o[port] |-> !empty[source])
     else $error("hyd_slice_rsp: read beat offered from an empty queue");
+    for (genvar queue = 0; queue < NumSources; queue++) begin : gen_head_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !store_empty[queue] |-> head_valid_q[queue])
+      else $error("hyd_slice_rsp: lines stored behind an empty head");
+      for (genvar other = 0; other < NumSources; other++) begin : gen_pair
+        if (queue != other) begin : gen_order
+          assert property (@(posedge clk_i) disable iff (!rst_ni)
+              head_valid_q[queue] && head_valid_q[other] |-> before_q[queue][other] == goes_first(
+              head_q[queue].age, head_q[other].age, queue < other
+          ))
+          else $error("hyd_slice_rsp: registered age order differs from the heads");
+        end
+      end
+    end
 `endif
   end
 
