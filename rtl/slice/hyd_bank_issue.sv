@@ -201,7 +201,15 @@ module hyd_bank_issue
   logic [NumSlots-1:0] eligible;
   logic [NumSlots-1:0] pick_stored;
   logic [NumSlots-1:0] pick_arrival;
+  logic [NumSlots-1:0] pick_any;
   logic [NumSlots-1:0] pick;
+  hyd_line_info_t [NumSlots-1:0] slot_info;
+  logic [NumSlots-1:0] slot_partial;
+  logic [NumSlots-1:0] slot_full;
+  hyd_line_info_t pick_info;
+  logic pick_partial;
+  logic pick_full;
+  logic pick_reserve;
   logic token_usable;
   logic head_take;
   logic fill_candidate;
@@ -250,6 +258,7 @@ module hyd_bank_issue
       .view_o(entry_view),
       .issue_i(issue_entry),
       .issue_slot_i(issue_entry_idx),
+      .data_pick_i(pick_any[NumEntries-1:PerKind]),
       .issue_mask_o(entry_mask),
       .issue_data_o(entry_data),
       .outcome_valid_i(outcome_q.valid && outcome_entry),
@@ -513,10 +522,8 @@ module hyd_bank_issue
         (walk_slot_i || (!fill_eligible && (walk_urgent_i || walk_aged || !request_ready)));
     fill_issue_o = fill_eligible && !(walk_slot_i && walk_eligible);
     issue_request = request_ready && !fill_eligible && !walk_first;
-    pick = '0;
-    if (issue_request) begin
-      pick = (pick_stored != '0) ? pick_stored : pick_arrival;
-    end
+    pick_any = (pick_stored != '0) ? pick_stored : pick_arrival;
+    pick = issue_request ? pick_any : '0;
   end
 
   always_comb begin
@@ -532,22 +539,64 @@ module hyd_bank_issue
   assign head_issue = pick[HeadSlot];
   assign issue_write = (pick & slot_write) != '0;
   assign issue_entry_idx = EntryIdxWidth'(issue_slot);
-  assign issue_port = pick[HeadSlot] ? head.port : entry_view[issue_entry_idx].port;
+  assign issue_port = pick_info.port;
+
+  // Fields of the picked request as an AND-OR of the one-hot pick taken before
+  // the issue decision, so the wide select does not wait for that decision
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      slot_info[i] = line_info(entry_view[i]);
+      slot_partial[i] = entry_partial[i] || (slot_reserve[i] && !entry_full[i]);
+      slot_full[i] = entry_full[i];
+    end
+    slot_info[HeadSlot] = '{
+        write: 1'b0,
+        line: head.line,
+        port: head.port,
+        tag: head.tag,
+        age: head.age,
+        crit_beat: head.crit_beat,
+        part: head.part,
+        stash: head.stash,
+        window_hit: head.window_hit,
+        event_id: '0,
+        event_en: 1'b0
+    };
+    slot_partial[HeadSlot] = 1'b0;
+    slot_full[HeadSlot] = 1'b0;
+    pick_info = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      pick_info = pick_info | ({$bits(hyd_line_info_t) {pick_any[slot]}} & slot_info[slot]);
+    end
+    pick_partial = (pick_any & slot_partial) != '0;
+    pick_full = (pick_any & slot_full) != '0;
+    pick_reserve = (pick_any & slot_reserve) != '0;
+  end
   assign issue_token = issue_request && token_usable && (pick & oldest_waiter) != '0;
 
-  // Line of the operation as an AND-OR of the one-hot choices, which keeps the
-  // binary slot index off the way to the tag RAM and the CAMs
+  // Line of the operation as an AND-OR of the one-hot pick, which keeps the
+  // binary slot index off the way to the tag RAM. Fill passes and the walker's
+  // first claim are settled without the requests, so only the request pick
+  // itself is late. With nothing issued the line is the walker's and unused.
+  logic [LineAddrWidth-1:0] pick_line;
+
   always_comb begin
-    issue_line = '0;
+    pick_line = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      issue_line = issue_line | ({LineAddrWidth{pick[slot]}} & slot_line[slot]);
+      pick_line = pick_line | ({LineAddrWidth{pick_any[slot]}} & slot_line[slot]);
     end
-    issue_line = issue_line | ({LineAddrWidth{fill_issue_o}} & fill_line_i) |
-        ({LineAddrWidth{walk_issue_o}} & walk_line_i);
+    if (fill_issue_o) begin
+      issue_line = fill_line_i;
+    end else if (walk_first || !request_ready) begin
+      issue_line = walk_line_i;
+    end else begin
+      issue_line = pick_line;
+    end
   end
 
   always_comb begin
     s0_o = '0;
+    s0_o.line = issue_line;
     s0_mask_o = entry_mask;
     s0_data_o = entry_data;
     issue_hazard = '0;
@@ -555,32 +604,21 @@ module hyd_bank_issue
       s0_o.valid = 1'b1;
       s0_o.op = issue_write ? OpWrite : OpRead;
       s0_o.slot = SlotIdxWidth'(issue_slot);
-      s0_o.line = issue_line;
       s0_o.port = issue_port;
       s0_o.token = issue_token;
       s0_o.mshr = token_idx_i;
-      if (head_issue) begin
-        s0_o.queued = 1'b1;
-        s0_o.tag = head.tag;
-        s0_o.age = head.age;
-        s0_o.crit_beat = head.crit_beat;
-        s0_o.part = head.part;
-        s0_o.stash = head.stash;
-        s0_o.window_hit = head.window_hit;
-      end else begin
-        s0_o.reserved = slot_reserve[issue_slot];
-        s0_o.partial = entry_partial[issue_entry_idx] ||
-            (slot_reserve[issue_slot] && !entry_full[issue_entry_idx]);
-        s0_o.full = entry_full[issue_entry_idx];
-        s0_o.tag = entry_view[issue_entry_idx].tag;
-        s0_o.age = entry_view[issue_entry_idx].age;
-        s0_o.crit_beat = entry_view[issue_entry_idx].crit_beat;
-        s0_o.part = entry_view[issue_entry_idx].part;
-        s0_o.stash = entry_view[issue_entry_idx].stash;
-        s0_o.window_hit = entry_view[issue_entry_idx].window_hit;
-        s0_o.event_id = entry_view[issue_entry_idx].event_id;
-        s0_o.event_en = entry_view[issue_entry_idx].event_en;
-      end
+      s0_o.queued = head_issue;
+      s0_o.reserved = pick_reserve;
+      s0_o.partial = pick_partial;
+      s0_o.full = pick_full;
+      s0_o.tag = pick_info.tag;
+      s0_o.age = pick_info.age;
+      s0_o.crit_beat = pick_info.crit_beat;
+      s0_o.part = pick_info.part;
+      s0_o.stash = pick_info.stash;
+      s0_o.window_hit = pick_info.window_hit;
+      s0_o.event_id = pick_info.event_id;
+      s0_o.event_en = pick_info.event_en;
       issue_hazard.last = !issue_write ? LastRead :
           (s0_o.partial ? LastWritePartial : LastWriteFull);
     end else if (fill_issue_o) begin
@@ -588,13 +626,11 @@ module hyd_bank_issue
       s0_o.op = OpFill;
       s0_o.reserved = 1'b1;
       s0_o.mshr = fill_idx_i;
-      s0_o.line = issue_line;
       issue_hazard.last = LastFill;
     end else if (walk_issue_o) begin
       s0_o.valid = 1'b1;
       s0_o.op = walk_op_i;
       s0_o.reserved = walk_op_i == OpWalk;
-      s0_o.line = issue_line;
       issue_hazard.last = (walk_op_i == OpWalk) ? LastWalk : LastInit;
     end
     issue_hazard.valid = s0_o.valid;
@@ -732,6 +768,22 @@ module hyd_bank_issue
   else $error("hyd_bank_issue: queued read sent back for a write-back entry");
   assert property (s1_req_i |-> int'(s1_slot_i) < NumSlots)
   else $error("hyd_bank_issue: S1 outcome for no slot");
+  assert property (issue_request && !head_issue |-> (pick_info == line_info(
+      entry_view[issue_entry_idx]
+  )) && (pick_partial == (entry_partial[issue_entry_idx] ||
+                          (slot_reserve[issue_slot] && !entry_full[issue_entry_idx]))) &&
+      (pick_full == entry_full[issue_entry_idx]) && (pick_reserve == slot_reserve[issue_slot]))
+  else $error("hyd_bank_issue: one-hot fields differ from the issued entry");
+  assert property (head_issue |-> (pick_info.tag == head.tag) && (pick_info.age == head.age) &&
+      (pick_info.port == head.port) && (pick_info.part == head.part) && !pick_partial &&
+      !pick_full && !pick_reserve)
+  else $error("hyd_bank_issue: one-hot fields differ from the issued queue head");
+  assert property (fill_issue_o |-> issue_line == fill_line_i)
+  else $error("hyd_bank_issue: fill pass issued with another line");
+  assert property (walk_issue_o |-> issue_line == walk_line_i)
+  else $error("hyd_bank_issue: walker operation issued with another line");
+  assert property (request_ready == (pick_any != '0))
+  else $error("hyd_bank_issue: eligible requests and the pick disagree");
   assert property (issue_request |-> issue_line == slot_line[issue_slot])
   else $error("hyd_bank_issue: issued line differs from the chosen slot");
   assert property ((candidate & slot_reserve) != '0 |-> wbb_hint_q)

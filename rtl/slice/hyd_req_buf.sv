@@ -13,7 +13,8 @@ module hyd_req_buf
     parameter hyd_cfg_t Cfg = HydArrayCfg,
     parameter int unsigned BankId = 0,
     localparam int unsigned NumEntries = 2 * Cfg.NumReqPorts * Cfg.ReqBufDepth,
-    localparam int unsigned EntryIdxWidth = $clog2(NumEntries)
+    localparam int unsigned EntryIdxWidth = $clog2(NumEntries),
+    localparam int unsigned PerKind = Cfg.NumReqPorts * Cfg.ReqBufDepth
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -32,6 +33,7 @@ module hyd_req_buf
     output hyd_line_req_t [     NumEntries-1:0]                  view_o,
     input  logic                                                 issue_i,
     input  logic          [  EntryIdxWidth-1:0]                  issue_slot_i,
+    input  logic          [        PerKind-1:0]                  data_pick_i,
     output logic          [  LineMaskWidth-1:0]                  issue_mask_o,
     output logic          [  LineDataWidth-1:0]                  issue_data_o,
     input  logic                                                 outcome_valid_i,
@@ -48,7 +50,6 @@ module hyd_req_buf
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned Depth = Cfg.ReqBufDepth;
   localparam int unsigned DepthBits = $clog2(Depth);
-  localparam int unsigned PerKind = NumPorts * Depth;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
 
   function automatic int unsigned entry_index(int unsigned kind, int unsigned port, int unsigned k);
@@ -176,20 +177,23 @@ module hyd_req_buf
   assign wait_mshr_o = wait_mshr_q;
   assign wb_need_o = wb_need_q;
 
-  // Line and mask of the issued write, stored or arriving
+  // Mask and data of the write that issue may pick, stored or arriving
+  // The choice comes one-hot from the picks before the issue decision, so the
+  // wide select starts early. Whatever it holds when no write issues is
+  // ignored downstream.
   always_comb begin
-    automatic int unsigned store = (int'(issue_slot_i) - PerKind) % PerKind;
-    automatic int unsigned port = store / Depth;
     issue_mask_o = '0;
     issue_data_o = '0;
-    if ((int'(issue_slot_i) >= PerKind) && (int'(issue_slot_i) < NumEntries)) begin
-      if (valid_q[issue_slot_i]) begin
-        issue_mask_o = mask_q[store];
-        issue_data_o = data_q[store];
-      end else begin
-        issue_mask_o = req_i[port].mask;
-        issue_data_o = req_i[port].data;
-      end
+    for (int unsigned store = 0; store < PerKind; store++) begin
+      automatic int unsigned port = store / Depth;
+      automatic logic stored;
+      stored = valid_q[PerKind+store];
+      issue_mask_o = issue_mask_o |
+          ({LineMaskWidth{data_pick_i[store] && stored}} & mask_q[store]) |
+          ({LineMaskWidth{data_pick_i[store] && !stored}} & req_i[port].mask);
+      issue_data_o = issue_data_o |
+          ({LineDataWidth{data_pick_i[store] && stored}} & data_q[store]) |
+          ({LineDataWidth{data_pick_i[store] && !stored}} & req_i[port].data);
     end
   end
 
@@ -304,6 +308,18 @@ module hyd_req_buf
     else $error("hyd_req_buf: entry %0d issued while in flight or blocked", i);
     assert property (outcome_valid_i && (int'(outcome_slot_i) == i) |-> valid_q[i] && inflight_q[i])
     else $error("hyd_req_buf: S1 outcome for entry %0d not in flight", i);
+  end
+
+  assert property ($onehot0(data_pick_i))
+  else $error("hyd_req_buf: two write entries picked for the data select");
+
+  // The one-hot select gives what the issued slot's own mux would
+  for (genvar store = 0; store < PerKind; store++) begin : gen_data_assert
+    assert property (issue_i && (int'(issue_slot_i) == PerKind + store) |->
+        data_pick_i[store] && (issue_mask_o == (valid_q[PerKind+store] ? mask_q[store] :
+        req_i[store/Depth].mask)) && (issue_data_o == (valid_q[PerKind+store] ? data_q[store] :
+        req_i[store/Depth].data)))
+    else $error("hyd_req_buf: issued write %0d carries another entry's mask or data", store);
   end
 
   assert property (outcome_valid_i && outcome_free_i |-> !(arrive[outcome_slot_i]))
