@@ -258,6 +258,20 @@ module hyd_tag_pipe
     end
   end
 
+  // A copy of the S1 line for the MSHR and write-back CAMs alone. The line
+  // register also feeds the tag compare and the walker's scope, and with the
+  // CAMs on it as well its fan-out set the path into the MSHR file.
+  logic [LineAddrWidth-1:0] s1_cam_line_q;
+
+  (* dont_touch = "true" *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_cam_line_q <= '0;
+    end else begin
+      s1_cam_line_q <= s0_i.line;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (s0_i.valid) begin
       s1_mask_q  <= s0_mask_i;
@@ -276,9 +290,9 @@ module hyd_tag_pipe
   // only operations on its own set, which the set hazard keeps out of S1 and S2
   // meanwhile, allocate, merge or retire its MSHR or queue it for write-back
   // in a way that a miss can see.
-  assign mshr_lookup_line_o = s1_q.line;
+  assign mshr_lookup_line_o = s1_cam_line_q;
   assign mshr_lookup_valid_o = s1_q.valid && (s1_q.op inside {OpRead, OpWrite});
-  assign wbb_lookup_line_o = s1_q.line;
+  assign wbb_lookup_line_o = s1_cam_line_q;
   assign wbb_lookup_valid_o = mshr_lookup_valid_o;
   assign s1_mshr_match = mshr_lookup_valid_o && mshr_lookup_match_i;
   assign s1_mshr_idx = mshr_lookup_idx_i;
@@ -722,6 +736,8 @@ module hyd_tag_pipe
   else $error("hyd_tag_pipe: MSHR of a fill pass changed between S0 and S1");
   assert property (s1_is_walk |-> !s1_mshr_match)
   else $error("hyd_tag_pipe: walker pass matched an MSHR");
+  assert property (s1_cam_line_q == s1_q.line)
+  else $error("hyd_tag_pipe: CAM copy of the S1 line differs from the S1 register");
 `endif
 
 endmodule
