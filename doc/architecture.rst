@@ -897,6 +897,17 @@ beat first, and the next line is the oldest of the heads of the port's three
 read queues, equal stamps going to bank 0, then bank 1, then the MSHR queue.
 Acknowledges leave one per cycle, the banks taking turns.
 
+Each read queue keeps its oldest line in a head register, with the other
+entries (three in a bank queue, one in the MSHR queue) in a small store behind
+it. A push into a queue whose head is free, or leaving with an empty store,
+goes straight to the head, so a line can still leave in the cycle after its
+push. The age order of the three heads is kept in registers as well. It is
+worked out from the heads of the next cycle, and because RREADY arrives late,
+the orders with and without a pop are computed first and the pop only
+selects between them. The R beat and the choice of the next line therefore
+start from flops. An assertion checks the registered order against a compare
+of the heads.
+
 Walkers
 ~~~~~~~
 
@@ -1150,12 +1161,12 @@ arrays and are left out.
    * - read response queue (``hyd_slice_rsp``)
      - port and bank
      - 4 x 536 = 2,144 / same
-     - Under the limit. The head is read in the cycle after the push, which
-       the idle hit needs for its 10 cycles.
+     - Under the limit. The head register is read in the cycle after the
+       push, which the idle hit needs for its 10 cycles.
    * - MSHR response queue (``hyd_slice_rsp``)
      - port
      - 2 x 536 = 1,072 / same
-     - Under the limit.
+     - Under the limit. A head register and one stored line.
    * - request buffer write data and mask (``hyd_req_buf``)
      - port and bank
      - 4 x 576 = 2,304 / same
@@ -1504,7 +1515,8 @@ Timing
 
 Each pipeline stage holds one RAM access or about two 32-bit adds of logic at
 the slow corner (2.5 ns). The CAMs start from flops. The MSHR and write-back
-CAMs take the line from the S1 register, and the MSHR index is an OR of the
+CAMs take the line from a copy of the S1 line register that drives nothing
+else, and the MSHR index is an OR of the
 hits because a line is in one MSHR at most. S0 is the issue choice followed
 by the tag RAM address, and the line of the chosen operation is an AND-OR of
 the one-hot choice rather than a read by slot number. Whether a request, a
@@ -1513,7 +1525,17 @@ the age matrix only chooses which request, so the tag RAM enable skips the
 matrix. This relies on the matrix having an oldest among the stored eligible
 requests, which holds while every stamp is within its window and is checked
 by an assertion in the issue stage. The write flag of the chosen request is
-an AND-OR of the one-hot choice as well. The tracker compare
+an AND-OR of the one-hot choice as well.
+
+A request can issue in the cycle it reaches the slice, so the issue choice
+starts late, 40% of the period into the cycle. What it drives is kept short
+behind it. Fill passes and the walker's first claim are settled without the
+requests, and the line for the tag RAM is the fill line, the walker's line or
+the line of the picked request, the pick being taken before the final issue
+decision. The other fields of S0 (tag, age, partition, flags) and the write
+mask and data for S1 are AND-ORs of that same pick, the data of an arriving
+write coming straight from its port. With no request issued these values
+are ignored. Assertions compare each of them with a read of the issued slot. The tracker compare
 runs from the fill intake register, and the window match from the AR register
 or the collector's line address. The same-ID check compares the AR register's
 hashed line with the 64 tails of the reorder entries beside the window match,
@@ -1554,6 +1576,35 @@ choice into the tag RAM enable. The array build still misses, now on the
 partition counters' stash grant into S2, which the issue stage does not
 reach. Three other forms of the issue change, with the same logic on the
 way to the tag RAM enable, missed by 69 to 115 ps on that path.
+
+The slice is laid out on its own at ``HydReducedCfg`` by ``make pnr
+PNR_UNITS=slice``, whose synthesis step gives an estimate of the layout at
+the slow corner with the port budgets of the constraints. The table gives the
+three latest paths of that estimate before and after the response queue head
+registers, the one-hot S0 fields and the CAM copy of the S1 line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Slack
+     - Latest paths
+   * - before
+     - -94 ps
+     - response queue read pointer to the R beat output (-94 ps), request
+       input to the S1 register (-61 ps), partition configuration to the S2
+       line-state register (-56 ps)
+   * - after
+     - +51 ps
+     - request input to the line-state RAM read register (+51 ps), S2 to the
+       data array write data (+65 ps), response queue head to the R beat
+       output (+112 ps)
+
+The estimate leaves out the routed wires, so it does not show that the slice
+meets the slow corner. ``make pnr PNR_UNITS=slice`` has not finished on this
+RTL. The remaining latest paths are the issue choice of a request that arrives
+in the same cycle, which has the 1.5 ns left after the input budget, the S1
+outcome into the MSHR file, and S2 into the data array.
 
 Bank boundary
 ~~~~~~~~~~~~~
