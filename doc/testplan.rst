@@ -25,6 +25,21 @@ project's simulator and Verilator run it unchanged. It contains:
   accounting that predicts read data, response order and the latency bounds,
 - a scoreboard that checks every R beat and every B against the model.
 
+Random bursts are drawn by ``randomize()`` on the transaction class. Its
+constraints hold the AXI4 rules (WRAP bursts of 2, 4, 8 or 16 beats from an
+address aligned to the size, INCR bursts that stay in their 4 KiB page, FIXED
+bursts of at most 16 beats) and the shape of our traffic: FIXED bursts of 1 to
+4 beats, no more than the test's line limit per INCR or WRAP burst, and half
+of the full-width INCR bursts made of whole lines. A test sets the weights of
+burst kinds, narrow sizes, unaligned starts, AxLOCK, AxUSER and full strobes
+through its knobs, which the class turns into ``dist`` constraints, and each
+draw is given an address window (hot lines, one conflict set or a cold page)
+and the number of IDs in ``randomize() with``. The weights sit in a class
+constraint, because Verilator draws every value of an inline ``dist`` alike.
+Write data and strobes are filled in ``post_randomize()``, so the solver never
+sees the payload. A failed ``randomize()`` is a test error. Verilator calls Z3
+to solve the constraints, so ``make coverage`` needs ``z3`` on the path.
+
 A test is chosen with ``+TEST=name`` and runs on fixed seeds through
 ``make test BUILD=array`` or ``make test BUILD=edge SEED=n``. Every test runs
 in both builds unless the tables say otherwise. A cycle watchdog fails a test

@@ -30,17 +30,24 @@ class hyd_axi_txn;
   longint uid;
   int port;
   bit write;
-  bit [ReqIdWidth-1:0] id;
-  addr_t addr;
-  int unsigned len;
-  bit [2:0] size;
-  bit [1:0] burst;
-  bit lock;
-  bit [3:0] cache;
-  bit [2:0] prot;
-  bit [3:0] qos;
-  bit [3:0] region;
-  bit [ReqUserWidth-1:0] user;
+  rand bit [ReqIdWidth-1:0] id;
+  rand addr_t addr;
+  rand bit [7:0] len;
+  rand bit [2:0] size;
+  rand bit [1:0] burst;
+  rand bit lock;
+  rand bit [3:0] cache;
+  rand bit [2:0] prot;
+  rand bit [3:0] qos;
+  rand bit [3:0] region;
+  rand bit [ReqUserWidth-1:0] user;
+
+  // Draw choices, weighted by the knobs
+  rand bit unaligned;
+  rand bit whole_lines;
+  rand bit has_user;
+  rand bit full_strobes;
+  hyd_burst_knobs_t knobs;
 
   beat_t wdata[$];
   strb_t wstrb[$];
@@ -81,6 +88,7 @@ class hyd_axi_txn;
     region = 0;
     lock = 0;
     user = 0;
+    knobs = default_knobs();
   endfunction
 
   function int unsigned beats();
@@ -146,67 +154,91 @@ class hyd_axi_txn;
     return beat_line(0);
   endfunction
 
-  // Fill in a random legal burst; base and span bound the addresses
+  // AXI4 rules
+  constraint axi_legal_c {
+    burst inside {BurstFixed, BurstIncr, BurstWrap};
+    (1 << size) <= BeatBytes;
+    burst == BurstFixed -> len <= 15;
+    burst == BurstWrap -> len inside {1, 3, 7, 15};
+    burst == BurstWrap -> (addr[4:0] & ((5'd1 << size) - 5'd1)) == 0;
+    burst == BurstIncr ->
+    ({20'd0, addr[11:0] & ~((12'd1 << size) - 12'd1)}) + ((len + 1) << size) <= 4096;
+  }
+
+  // Stimulus shape
+  constraint shape_c {
+    burst == BurstFixed -> len <= 3;
+    burst != BurstWrap && !unaligned -> (addr[4:0] & ((5'd1 << size) - 5'd1)) == 0;
+    burst != BurstFixed -> ((len + 1) << size) <= 64 * knobs.max_lines;
+    !has_user -> user == 0;
+  }
+
+  // Full lines are common, so that write allocation without a fill is covered
+  constraint whole_lines_c {
+    burst == BurstIncr && size == 5 && whole_lines -> addr[5:0] == 0 && len[0] == 1'b1;
+  }
+
+  // The weights stay out of randomize() with, because Verilator ignores the
+  // weights of an inline dist and draws every value alike.
+  constraint weights_c {
+    burst dist {
+      BurstFixed := knobs.burst_kind_weight[0],
+      BurstIncr  := knobs.burst_kind_weight[1],
+      BurstWrap  := knobs.burst_kind_weight[2]
+    };
+    size dist {
+      [0 : 4] :/ knobs.narrow_percent,
+      5 := 100 - knobs.narrow_percent
+    };
+    unaligned dist {
+      1 := knobs.unaligned_percent,
+      0 := 100 - knobs.unaligned_percent
+    };
+    whole_lines dist {
+      1 := 50,
+      0 := 50
+    };
+    lock dist {
+      1 := knobs.lock_percent,
+      0 := 100 - knobs.lock_percent
+    };
+    has_user dist {
+      1 := knobs.user_percent,
+      0 := 100 - knobs.user_percent
+    };
+    full_strobes dist {
+      1 := knobs.full_strobe_percent,
+      0 := 100 - knobs.full_strobe_percent
+    };
+  }
+
+  function void post_randomize();
+    if (write) fill_beats(full_strobes);
+  endfunction
+
+  // Fill in a random legal burst; base and span bound the start address
   function void make_random(bit is_write, addr_t base, longint unsigned span, hyd_burst_knobs_t k);
-    int unsigned pick;
-    int unsigned total_weight;
-    longint unsigned nbytes;
-    longint unsigned max_bytes;
-    longint unsigned max_beats;
-    addr_t page_end;
+    addr_t last;
+    last  = base + addr_t'(span - 1);
     write = is_write;
-    id = ReqIdWidth'($urandom_range(k.id_count - 1, 0));
-    total_weight = k.burst_kind_weight[0] + k.burst_kind_weight[1] + k.burst_kind_weight[2];
-    pick = $urandom_range(total_weight - 1, 0);
-    if (pick < k.burst_kind_weight[0]) burst = BurstFixed;
-    else if (pick < k.burst_kind_weight[0] + k.burst_kind_weight[1]) burst = BurstIncr;
-    else burst = BurstWrap;
-    size = chance(k.narrow_percent) ? 3'($urandom_range(4, 0)) : 3'd5;
-    nbytes = 1 << size;
-    addr = base + addr_t'($urandom_range(32'(span - 1), 0));
-    max_bytes = 64 * k.max_lines;
-    case (burst)
-      BurstWrap: begin
-        len = (1 << $urandom_range(4, 1)) - 1;
-        while ((len + 1) * nbytes > max_bytes && len > 1) len = (len + 1) / 2 - 1;
-        addr = addr & ~addr_t'(nbytes - 1);
-      end
-      BurstFixed: begin
-        len = $urandom_range(3, 0);
-        if (!chance(k.unaligned_percent)) addr = addr & ~addr_t'(nbytes - 1);
-      end
-      default: begin
-        if (!chance(k.unaligned_percent)) addr = addr & ~addr_t'(nbytes - 1);
-        max_beats = max_bytes / nbytes;
-        if (max_beats > 256) max_beats = 256;
-        // Full lines are common so write allocation without a fill is covered
-        if (size == 5 && chance(50)) begin
-          addr = addr & ~addr_t'(63);
-          len  = 2 * $urandom_range(k.max_lines, 1) - 1;
-        end else begin
-          len = $urandom_range(32'(max_beats - 1), 0);
-        end
-        // Stay inside the 4 KiB page
-        page_end = (addr | addr_t'(12'hfff));
-        while (len > 0 && beat_addr(len) > page_end) len--;
-        if (beat_addr(len) + nbytes - 1 > page_end && beat_addr(len) > page_end) len = 0;
-      end
-    endcase
-    lock = chance(k.lock_percent);
-    cache = 4'($urandom);
-    prot = 3'($urandom);
-    qos = 4'($urandom);
-    region = 4'($urandom);
-    user = chance(k.user_percent) ? ReqUserWidth'($urandom) : '0;
-    if (write) fill_write_data(k.full_strobe_percent);
+    knobs = k;
+    if (!randomize() with {
+          id < k.id_count;
+          addr >= base;
+          addr <= last;
+        }) begin
+      tb_error($sformatf("no legal burst at %010h span %0d: %s", base, span, describe()));
+    end
   endfunction
 
   // Data and strobes of every beat, strobes inside the lanes
   function void fill_write_data(int unsigned full_strobe_percent);
-    bit full;
+    fill_beats(chance(full_strobe_percent));
+  endfunction
+
+  function void fill_beats(bit full);
     wdata.delete();
     wstrb.delete();
-    full = chance(full_strobe_percent);
     for (int unsigned i = 0; i < beats(); i++) begin
       beat_t d;
       strb_t s;
