@@ -38,7 +38,11 @@ and the number of IDs in ``randomize() with``. The weights sit in a class
 constraint, because Verilator draws every value of an inline ``dist`` alike.
 Write data and strobes are filled in ``post_randomize()``, so the solver never
 sees the payload. A failed ``randomize()`` is a test error. Verilator calls Z3
-to solve the constraints, so ``make coverage`` needs ``z3`` on the path.
+to solve the constraints, so ``make coverage`` needs ``z3`` on the path. Each
+draw there costs about 40 ms of solver time, far more than the simulation of
+the burst. On the array testbench that ``make coverage`` builds,
+``random_traffic`` (seed 1, about 3,000 draws) took 24 s of simulation and 118 s of
+solver time, where it took 22 s in all before the draws used ``randomize()``.
 
 A test is chosen with ``+TEST=name`` and runs on fixed seeds through
 ``make test BUILD=array`` or ``make test BUILD=edge SEED=n``. Every test runs

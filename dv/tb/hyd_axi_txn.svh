@@ -178,8 +178,7 @@ class hyd_axi_txn;
     burst == BurstIncr && size == 5 && whole_lines -> addr[5:0] == 0 && len[0] == 1'b1;
   }
 
-  // The weights stay out of randomize() with, because Verilator ignores the
-  // weights of an inline dist and draws every value alike.
+  // Knob weights
   constraint weights_c {
     burst dist {
       BurstFixed := knobs.burst_kind_weight[0],
@@ -222,6 +221,9 @@ class hyd_axi_txn;
     last  = base + addr_t'(span - 1);
     write = is_write;
     knobs = k;
+
+    // Only the window and the ID count go inline. Verilator draws every value
+    // of an inline dist alike, and there it shifts by the old value of size.
     if (!randomize() with {
           id < k.id_count;
           addr >= base;
