@@ -41,8 +41,9 @@ sees the payload. A failed ``randomize()`` is a test error. Verilator calls Z3
 to solve the constraints, so ``make coverage`` needs ``z3`` on the path. Each
 draw there costs about 40 ms of solver time, far more than the simulation of
 the burst. On the array testbench that ``make coverage`` builds,
-``random_traffic`` (seed 1, about 3,000 draws) took 24 s of simulation and 118 s of
-solver time, where it took 22 s in all before the draws used ``randomize()``.
+``random_traffic`` (seed 1, about 3,000 draws) took 24 s of simulation and
+118 s of solver time, where it took 22 s in all before the draws used
+``randomize()``.
 
 A test is chosen with ``+TEST=name`` and runs on fixed seeds through
 ``make test BUILD=array`` or ``make test BUILD=edge SEED=n``. Every test runs
