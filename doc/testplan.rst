@@ -501,6 +501,86 @@ from the memory model's contents, since the cache loses its dirty lines.
      - Reset asserted again during initialization. No port accepts anything
        until the second initialization ends, and APB works throughout.
 
+Stress
+------
+
+The stress tests run maintenance operations, partition and bank map writes,
+memory errors and power failure while every requester port keeps up random
+traffic, and then cut each of these with a reset. The traffic is the soak's
+set-up (partitions 1 to 5 with random way masks, stash ways and caps, and
+three windows over pages of the hot region), with more of the rarer bursts
+than elsewhere: 30% FIXED, 30% WRAP, half of them narrow. About one request
+in eight is an untagged 16-byte or full-line write to a window line, or a
+read of one. Read data is checked against the reference model as in every
+test, and memory is compared with the model at each rise of
+``flush_done_o``.
+
+Memory can be compared exactly after a CLEAN or CLEAN_INV only for lines
+that no request touches after the START write. These tests therefore write
+8 to 64 probe lines at 0x20_0000_0000, tagged with partition 6, and wait for
+their B before the START. An operation whose scope covers them must leave
+them in memory at DONE. After CLEAN_INV of partition 6 or of the probe
+range, a read of each probe line must miss.
+
+A hang is caught by a watchdog of its own. It fails the test when no
+requester or memory port has had a handshake for 2,048 cycles while a
+transfer is open. The longest wait that the specification allows with no
+handshake anywhere is initialization, at most 1,024 cycles. Every other long
+wait in these tests (memory latency, a bank map drain, writes held by
+FLUSH_ALL until ``flush_done_o``) has traffic on some port while it lasts,
+so twice the initialization bound leaves margin and still ends a hang
+quickly. The environment's watchdog (6,000 cycles without a requester
+handshake) stays on as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``stress_maint_chain``
+     - Three rounds of six operations started back to back, each a random
+       pick of CLEAN, CLEAN_INV or FLUSH_ALL over all lines, a partition or
+       a range (the probe range or two pages of the hot region). Right
+       after each START comes one of: a second START, a MAINT_BASE_LO write
+       (both must answer PSLVERR), or a bank map write, which must be
+       refused unless a CLEAN_INV is running. The probes are rewritten
+       before about half of the operations, and a partition's way mask and
+       cap are changed after about a third. The cache is then emptied, a
+       new bank map is written, and four more operations run on the new
+       hash.
+   * - ``stress_reprogram``
+     - Three rounds of twelve steps under traffic, each a new way mask and
+       dirty cap for one of partitions 1 to 5, a bank map write, or CLEAN
+       of a partition. A cap may be refused, and PART_DIRTY_CAP must then
+       read the old value. No CNT_DIRTY may pass the cap in force after any
+       step. Each round ends with FLUSH_ALL under traffic.
+   * - ``stress_flush_errors``
+     - 768 dirty lines (array build) and eight more whose write-back the
+       memory answers with SLVERR or DECERR. FLUSH_ALL under traffic, and
+       during it partial writes and reads of lines whose fill fails and
+       reads of lines with a poisoned word. Failed fills and poisoned lines
+       answer SLVERR, ERR_COUNT 3 and 4 rise by exactly the failed fills
+       and refused write-backs, and memory equals the model at
+       ``flush_done_o`` outside the refused lines. A last round has the
+       power fail during an operation while fills still fail.
+   * - ``stress_power_fail_maint``
+     - Four rounds of 512 dirty lines (array build), probes and traffic, in
+       which ``power_fail_i`` rises at a random point of a CLEAN, CLEAN_INV
+       or FLUSH_ALL. The probes are in memory at ``flush_done_o``,
+       MAINT_STATUS shows POWER_FAIL, FLUSH_DONE and DONE, and START
+       answers PSLVERR. Each round ends with a reset.
+   * - ``stress_reset_points``
+     - Ten rounds, two of each scenario: the operation chain, partition
+       writes, bank map writes before and during an operation, FLUSH_ALL
+       with failing fills and poisoned lines, and a power failure during an
+       operation. Reset is asserted 30 to 2,500 cycles into the scenario,
+       whatever it is doing, for 2 to 16 cycles. Every port offers a read
+       and a write while in reset, and both must be accepted in the first
+       cycle the port accepts. The registers, counters and error log are
+       back at their reset values, and each partition's counts equal the
+       model's.
+
 Formal and model runs
 ---------------------
 

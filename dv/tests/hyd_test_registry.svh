@@ -3,6 +3,7 @@
 `include "hyd_test_release.svh"
 `include "hyd_test_port_ready.svh"
 `include "hyd_test_feature.svh"
+`include "hyd_test_stress.svh"
 
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
@@ -81,6 +82,6 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
       port_ready = new(env);
       return port_ready;
     end
-    default: return create_feature_test(name, env);
+    default: return create_stress_test(name, env);
   endcase
 endfunction
