@@ -14,7 +14,7 @@ localparam int unsigned StressHangCycles = 2 * MaxInitCycles;
 class hyd_test_stress_base extends hyd_test_rel_soak;
   bit [ReqUserWidth-1:0] users[$];
   bit traffic_on;
-  int unsigned traffic_percent = 35;
+  int unsigned traffic_percent;
   longint quiet_from;
   longint mem_activity;
   bit own_flush_check;
@@ -167,7 +167,8 @@ class hyd_test_stress_base extends hyd_test_rel_soak;
   // Set-up
   task setup_round();
     env.set_latency($urandom_range(80, 20), $urandom_range(40, 0));
-    env.set_backpressure($urandom_range(100, 70), $urandom_range(100, 70));
+    env.set_backpressure($urandom_range(100, 70), $urandom_range(100, 60));
+    traffic_percent = $urandom_range(60, 25);
     maint(OpClean);
     quiesce();
     configure(users);
@@ -778,7 +779,12 @@ class hyd_test_stress_reset_points extends hyd_test_stress_base;
             scenario(kind, round);
           join_none
           env.wait_cycles(cut);
+
+          // Reset goes low in the same instant the scenario stops, so an APB access that
+          // it leaves open is cut by the reset and never seen half finished
+          #0.5;
           disable fork;
+          env.ctrl.rst_n = 1'b0;
         end
       join
       reset_with_first_access($sformatf("%0d cycles into scenario %0d", cut, kind), $urandom_range(
