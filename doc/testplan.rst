@@ -511,7 +511,10 @@ set-up (partitions 1 to 5 with random way masks, stash ways and caps, and
 three windows over pages of the hot region), with more of the rarer bursts
 than elsewhere: 30% FIXED, 30% WRAP, half of them narrow. About one request
 in eight is an untagged 16-byte or full-line write to a window line, or a
-read of one. Read data is checked against the reference model as in every
+read of one. Each round draws its own load (a request offered in 25% to 60%
+of cycles per port), memory latency (20 to 120 cycles, or 150 to 360 in a
+quarter of the rounds), backpressure, and share of requests to one
+conflicting set (15% or 40%). Read data is checked against the reference model as in every
 test, and memory is compared with the model at each rise of
 ``flush_done_o``.
 

@@ -166,9 +166,11 @@ class hyd_test_stress_base extends hyd_test_rel_soak;
 
   // Set-up
   task setup_round();
-    env.set_latency($urandom_range(80, 20), $urandom_range(40, 0));
+    if (chance(25)) env.set_latency($urandom_range(300, 150), $urandom_range(60, 0));
+    else env.set_latency($urandom_range(80, 20), $urandom_range(40, 0));
     env.set_backpressure($urandom_range(100, 70), $urandom_range(100, 60));
     traffic_percent = $urandom_range(60, 25);
+    fp.conflict_percent = chance(30) ? 40 : 15;
     maint(OpClean);
     quiesce();
     configure(users);
