@@ -1,5 +1,4 @@
-// Stress tests: maintenance, partition and bank map writes, memory errors, power failure and
-// reset, each under random traffic from every port
+// Stress tests: maintenance, reprogramming, memory errors, power failure and reset under traffic
 
 localparam addr_t ProbeBase = 40'h20_0000_0000;
 localparam addr_t ErrorBase = 40'h28_0000_0000;
@@ -118,7 +117,7 @@ class hyd_test_stress_base extends hyd_test_rel_soak;
     return found[$urandom_range(found.size()-1, 0)];
   endfunction
 
-  // Completion-style writes and polling reads of a window, untagged so they pulse its event
+  // Window writes and polls
   function void window_access(int port);
     int n;
     addr_t a;
@@ -301,8 +300,7 @@ class hyd_test_stress_base extends hyd_test_rel_soak;
                ));
   endtask
 
-  // One operation; a second START, a range register write or a bank map write follows at
-  // once while it is busy
+  // One operation, and a register write while it is busy
   task run_op(int unsigned op, int unsigned scope, int unsigned part, addr_t base, addr_t limit,
               bit probes_fresh, int unsigned probe_count);
     longint start;
@@ -331,7 +329,7 @@ class hyd_test_stress_base extends hyd_test_rel_soak;
     if (probe_scope) check_probes(what, probe_count, op == OpCleanInv && scope != ScopeAllLines);
   endtask
 
-  // Operations back to back, probes rewritten before about half of them
+  // Operations back to back
   task maint_chain(int unsigned count);
     int unsigned probe_count;
     bit fresh;
@@ -390,7 +388,7 @@ class hyd_test_stress_base extends hyd_test_rel_soak;
     end
   endtask
 
-  // Accesses to the failing lines at random points of a flush
+  // Accesses to the failing lines
   task error_accesses(ref addr_t fill_lines[$], ref addr_t poison_lines[$],
                       ref hyd_axi_txn list[$]);
     foreach (fill_lines[i]) begin
@@ -431,7 +429,7 @@ class hyd_test_stress_base extends hyd_test_rel_soak;
     for (int n = 0; n < 5; n++) rd(OffErrCount + 4 * n, counts[n]);
   endtask
 
-  // Power fails at a random point of an operation started under traffic
+  // Power failure during an operation
   task power_fail_during_op(output longint took);
     longint start;
     longint rises;
@@ -461,7 +459,7 @@ class hyd_test_stress_base extends hyd_test_rel_soak;
     maint_start(OpClean, ScopeAllLines, 0, start, 0, 0, 1);
   endtask
 
-  // Reset with traffic open; an access of every port waits for the first cycle they accept
+  // Reset with an access in the first cycle after
   task reset_with_first_access(string what, int unsigned cycles);
     hyd_axi_txn first_rd[NumReq];
     hyd_axi_txn first_wr[NumReq];
