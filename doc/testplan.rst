@@ -584,6 +584,73 @@ handshake) stays on as well.
        back at their reset values, and each partition's counts equal the
        model's.
 
+Each stress test passes in both builds on every seed run so far, and none
+has found data corruption or a hang. The runs below are ``make
+test-run-NAME.SEED.gate`` with the final test code (the test list's seeds
+are 1 for the array build and 11 for edge). A run took 20 seconds to 3
+minutes on a shared machine (one minute on average), and the five tests
+together take 3 to 8 minutes per build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Test
+     - Array seeds
+     - Edge seeds
+     - Longest run
+   * - ``stress_maint_chain``
+     - 1, 3 to 7
+     - 11, 13 to 17
+     - 179 s
+   * - ``stress_reprogram``
+     - 1, 3 to 7
+     - 11, 13 to 17
+     - 103 s
+   * - ``stress_flush_errors``
+     - 1, 3 to 7
+     - 11, 13 to 17
+     - 96 s
+   * - ``stress_power_fail_maint``
+     - 1, 3 to 7
+     - 11, 13 to 17
+     - 74 s
+   * - ``stress_reset_points``
+     - 1, 3 to 7
+     - 11, 13 to 17
+     - 106 s
+
+Seeds 2 (array) and 12 (edge) also passed, on a version without the long
+memory latency. An earlier version of ``stress_reset_points`` failed on
+array seed 1 in the register block's APB assertion (a setup phase not
+followed by an access phase). That was the test's own fault: it stopped a
+scenario in the cycle an APB access had started and asserted reset only at
+the next falling edge. Reset now goes low in the same instant.
+
+The existing random, soak, reset, power-fail and error tests were also run
+over seeds that the test list does not use, and every run passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Tests
+     - Array seeds
+     - Edge seeds
+   * - ``random_traffic``
+     - 20 to 29
+     - 20 to 29
+   * - ``rel_soak``, ``rel_soak_reset``, ``reset_mid_traffic``,
+       ``rel_maint_under_traffic``
+     - 20 to 25
+     - 20 to 25
+   * - ``reset_mid_flush``, ``power_fail_flush``,
+       ``sr2_power_fail_under_writes``, ``rel_power_fail_reset``,
+       ``err_single_bit``, ``err_double_bit``, ``err_tag_parity``,
+       ``err_mem_resp``
+     - 20 to 22
+     - 20 to 22
+
 Formal and model runs
 ---------------------
 
