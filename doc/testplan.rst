@@ -642,8 +642,8 @@ over seeds that the test list does not use, and every run passed.
      - 20 to 29
    * - ``rel_soak``, ``rel_soak_reset``, ``reset_mid_traffic``,
        ``rel_maint_under_traffic``
-     - 20 to 25
-     - 20 to 25
+     - 20 to 28
+     - 20 to 28
    * - ``reset_mid_flush``, ``power_fail_flush``,
        ``sr2_power_fail_under_writes``, ``rel_power_fail_reset``,
        ``err_single_bit``, ``err_double_bit``, ``err_tag_parity``,
