@@ -33,7 +33,10 @@ module hyd_wbb
     output logic         [ WordsPerLine-1:0]                        copy_poison_o,
     input  logic         [BanksPerSlice-1:0]                        reserve_i,
     input  logic         [BanksPerSlice-1:0]                        wants_i,
+    input  logic         [BanksPerSlice-1:0]                        walker_issue_i,
+    input  logic                                                    power_failed_i,
     output logic         [BanksPerSlice-1:0]                        reserve_ok_o,
+    output logic         [BanksPerSlice-1:0]                        walker_ok_o,
     output logic         [BanksPerSlice-1:0]                        spare_ok_o,
     input  logic         [BanksPerSlice-1:0]                        pass_end_i,
     input  logic         [BanksPerSlice-1:0]                        write_i,
@@ -54,6 +57,8 @@ module hyd_wbb
   localparam int unsigned RowBits = IdxBits - 1;
   localparam int unsigned ReadAhead = 2;
   localparam int unsigned WalkerKeep = BanksPerSlice;
+  localparam int unsigned HoldLimit = 8;
+  localparam int unsigned HoldWidth = $clog2(HoldLimit + 1);
 
   // Line data of one entry
   typedef struct packed {
@@ -115,22 +120,73 @@ module hyd_wbb
 
   // Entries promised to operations in flight. When both banks want the last
   // free entry they take turns, so a full buffer does not starve one bank's
-  // walker and leave the other to finish the flush alone.
+  // walker and leave the other to finish the flush alone. The turn stays with
+  // a bank for up to two cycles, because the MSHR file offers fill passes to
+  // the banks in alternate cycles and a turn that moved every cycle could stay
+  // out of phase with one bank's offers for good.
   logic one_left;
   logic turn_q;
+  logic turn_held_q;
+  logic turn_taken;
 
   assign available = RsvWidth'(NumWbb) - RsvWidth'(used_q) - reserved_q;
   assign one_left = (&wants_i) && (available == RsvWidth'(1));
   assign reserve_ok_o[0] = (available >= RsvWidth'(1)) && !(one_left && turn_q);
   assign reserve_ok_o[1] = (available >= RsvWidth'(1)) && !(one_left && !turn_q);
+  assign turn_taken = reserve_i[turn_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= 1'b0;
-    end else if (one_left) begin
+      turn_held_q <= 1'b0;
+    end else if (one_left && (turn_taken || turn_held_q)) begin
       turn_q <= !turn_q;
+      turn_held_q <= 1'b0;
+    end else if (one_left) begin
+      turn_held_q <= 1'b1;
+    end else if (turn_taken) begin
+      turn_held_q <= 1'b0;
     end
   end
+
+  // Others' turn during a walk
+  // After a walker takes an entry, it may take another only while two or more
+  // are free, so one freed entry waits for a fill pass or a write. The entry is
+  // held back for at most HoldLimit cycles in a row, because a write that
+  // cannot issue still shows in the hints and must not stall the walk. The
+  // power-fail flush never holds an entry back.
+  logic others_turn_q;
+  logic [HoldWidth-1:0] hold_count_q;
+  logic walker_took;
+  logic other_took;
+  logic hold_expired;
+
+  assign walker_took = |(reserve_i & walker_issue_i);
+  assign other_took = |(reserve_i & ~walker_issue_i);
+  assign hold_expired = others_turn_q && (available != '0) &&
+      (hold_count_q == HoldWidth'(HoldLimit - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_turn_q <= 1'b0;
+      hold_count_q  <= '0;
+    end else begin
+      if (power_failed_i || other_took || hold_expired) begin
+        others_turn_q <= 1'b0;
+      end else if (walker_took) begin
+        others_turn_q <= 1'b1;
+      end
+      if (power_failed_i || other_took || walker_took || hold_expired || !others_turn_q ||
+          (available == '0)) begin
+        hold_count_q <= '0;
+      end else begin
+        hold_count_q <= hold_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign walker_ok_o = {BanksPerSlice{power_failed_i || !others_turn_q ||
+                                      (available != RsvWidth'(1))}};
 
   // Room beyond one entry per bank, which is kept for the walker when it has
   // first claim
@@ -381,6 +437,23 @@ module hyd_wbb
     assert property (copy_set_i[bank] |-> youngest_full_o[bank])
     else $error("hyd_wbb: copy from a partly written entry");
   end
+  assert property (one_left && !turn_taken && turn_held_q |=> turn_q != $past(turn_q))
+  else $error("hyd_wbb: last-entry turn held more than two cycles without a take");
+  assert property (one_left && turn_taken |=> turn_q != $past(turn_q))
+  else $error("hyd_wbb: last-entry turn kept after its bank took the entry");
+  assert property (walker_ok_o != '1 |-> available == RsvWidth'(1))
+  else $error("hyd_wbb: more than one entry held back from the walker");
+  assert property (hold_count_q < HoldWidth'(HoldLimit))
+  else $error("hyd_wbb: entry held back from the walker for more than %0d cycles", HoldLimit);
+  assert property (others_turn_q && (available != '0) && !walker_took && !other_took
+                   [*HoldLimit] |=> !others_turn_q)
+  else $error("hyd_wbb: walker kept waiting with an entry free");
+  assert property (power_failed_i |-> walker_ok_o == '1)
+  else $error("hyd_wbb: entry held back from the walker after a power failure");
+  assert property (power_failed_i |=> !others_turn_q)
+  else $error("hyd_wbb: others' turn set after a power failure");
+  assert property ((reserve_i & walker_issue_i & ~walker_ok_o) == '0)
+  else $error("hyd_wbb: walker took an entry held back for the others");
   assert property ((NumWbb & (NumWbb - 1)) == 0 && NumWbb >= 4)
   else $error("hyd_wbb: NumWbbEntries must be a power of two, at least 4");
 `endif
