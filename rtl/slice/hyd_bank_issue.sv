@@ -34,6 +34,7 @@ module hyd_bank_issue
     input  logic                                                 walk_slot_i,
     input  logic                                                 walk_urgent_i,
     input  logic                                                 wbb_ok_i,
+    input  logic                                                 wbb_walker_ok_i,
     input  logic                                                 wbb_spare_i,
     input  logic                                                 wbb_walker_first_i,
     output logic                                                 wbb_want_o,
@@ -461,7 +462,7 @@ module hyd_bank_issue
       end
     end
     fill_eligible = fill_candidate && wbb_ok_other;
-    walk_eligible = walk_candidate && ((walk_op_i != OpWalk) || wbb_ok_i);
+    walk_eligible = walk_candidate && ((walk_op_i != OpWalk) || (wbb_ok_i && wbb_walker_ok_i));
   end
 
   // Write-back entry hint for the other bank, straight from a flop. Every

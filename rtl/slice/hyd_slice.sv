@@ -167,6 +167,8 @@ module hyd_slice
   logic [BanksPerSlice-1:0] wbb_hint;
   logic [BanksPerSlice-1:0] wbb_may_want;
   logic [BanksPerSlice-1:0] wbb_reserve_ok;
+  logic [BanksPerSlice-1:0] wbb_walker_ok;
+  logic power_failed;
   logic [BanksPerSlice-1:0] wbb_spare_ok;
   logic [BanksPerSlice-1:0] wbb_pass_end;
   logic [BanksPerSlice-1:0] wbb_write;
@@ -273,7 +275,7 @@ module hyd_slice
       .busy_o(maint_busy),
       .maint_done_o(maint_done),
       .flush_done_o(flush_done),
-      .power_failed_o()
+      .power_failed_o(power_failed)
   );
 
   // Count changes come from S1 of both banks after the victim choice, so they
@@ -391,6 +393,7 @@ module hyd_slice
         .walk_slot_i(walk_slot),
         .walk_urgent_i(walk_urgent),
         .wbb_ok_i(wbb_reserve_ok[bank]),
+        .wbb_walker_ok_i(wbb_walker_ok[bank]),
         .wbb_spare_i(wbb_spare_ok[bank]),
         .wbb_walker_first_i(wbb_walker_first),
         .wbb_want_o(wbb_want[bank]),
@@ -634,7 +637,10 @@ module hyd_slice
       .copy_poison_o(copy_poison),
       .reserve_i(wbb_reserve),
       .wants_i(wbb_may_want),
+      .walker_issue_i(walk_issue),
+      .power_failed_i(power_failed),
       .reserve_ok_o(wbb_reserve_ok),
+      .walker_ok_o(wbb_walker_ok),
       .spare_ok_o(wbb_spare_ok),
       .pass_end_i(wbb_pass_end),
       .write_i(wbb_write),
