@@ -193,7 +193,7 @@ module hyd_maint_ctrl
     power_failed_d = power_failed_q || power_start;
     walker_turn_d = walker_turn_q;
 
-    // Every second freed write-back entry during a software flush
+    // Every second freed write-back entry during a walk
     if (wbb_take_walker_i) begin
       walker_turn_d = 1'b0;
     end else if (wbb_take_other_i) begin
@@ -293,7 +293,7 @@ module hyd_maint_ctrl
       slot_zero_q <= slot_d == '0;
       walk_slot_q <= (slot_d == '0) && (state_d == StWalk);
       walk_urgent_q <= power_failed_d && (state_d == StWalk);
-      wbb_walker_first_q <= (state_d == StWalk) && flush_d && (power_failed_d || walker_turn_d);
+      wbb_walker_first_q <= (state_d == StWalk) && (power_failed_d || walker_turn_d);
     end
   end
 
@@ -325,8 +325,7 @@ module hyd_maint_ctrl
   else $error("hyd_maint_ctrl: walker slot differs from the state");
   assert property (walk_urgent_q == (power_failed_q && (state_q == StWalk)))
   else $error("hyd_maint_ctrl: urgent walker differs from the state");
-  assert property (wbb_walker_first_q == ((state_q == StWalk) && flush_q &&
-                                          (power_failed_q || walker_turn_q)))
+  assert property (wbb_walker_first_q == ((state_q == StWalk) && (power_failed_q || walker_turn_q)))
   else $error("hyd_maint_ctrl: walker claim differs from the state");
 
   // Software starts arrive only while idle
