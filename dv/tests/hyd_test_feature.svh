@@ -185,6 +185,7 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
   longint aw_cycle[$];
   bit w_last[$];
   int unsigned reads_on;
+  string build_name = "edge";
 
   function new(hyd_env e);
     super.new(e);
@@ -198,9 +199,13 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
         if (watch && env.ctrl.rst_n === 1'b1) begin
           hyd_mem_axi_req_t q;
           hyd_mem_axi_rsp_t r;
+          foreach (env.mem[m]) begin
+            q = env.mem[m].vif.req;
+            r = env.mem[m].vif.rsp;
+            if (q.ar_valid && r.ar_ready) ar_slice.push_back(q.ar.id[MemIdWidth-1:MshrIdxWidth]);
+          end
           q = env.mem[0].vif.req;
           r = env.mem[0].vif.rsp;
-          if (q.ar_valid && r.ar_ready) ar_slice.push_back(q.ar.id[MemIdWidth-1:MshrIdxWidth]);
           if (q.aw_valid && r.aw_ready) begin
             aw_slice.push_back(q.aw.id[MemIdWidth-1:MshrIdxWidth]);
             aw_cycle.push_back(tb_cycle - 1);
@@ -270,10 +275,12 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
     end
   endtask
 
-  // FLUSH_ALL of the lines given under a stream of fills on both slices
+  // FLUSH_ALL or CLEAN of the lines given under a stream of fills on every slice. Only memory
+  // port 0 is checked for write bursts, which on the array build carries slice 0 alone.
   task flush_round(string phase, ref addr_t lines[$], input int unsigned first_set,
-                   input int unsigned last_set);
+                   input int unsigned last_set, input int unsigned op = OpFlushAll);
     int unsigned n;
+    int unsigned expected_bursts;
     int unsigned from;
     int unsigned to;
     int unsigned repeats;
@@ -287,21 +294,30 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
     fork
       read_stream(10, first_set, last_set);
     join_none
-    flush_and_wait(start, took, 200000);
+    if (op == OpFlushAll) begin
+      flush_and_wait(start, took, 200000);
+    end else begin
+      maint_start(op, ScopeAllLines, 0, start);
+      tb_info($sformatf("operation %0d accepted in cycle %0d", op, start));
+      wait_maint_done(200000);
+      took = tb_cycle - start;
+    end
     reads_on = 0;
     env.wait_ports_idle();
     wait_maint_done();
+    if (op != OpFlushAll) pm.maint_done(op, ScopeAllLines, 0, 0, 0);
     quiesce();
     watch = 0;
     check_w_beats(phase);
 
     // Round robin while both slices hold a backlog, so no slice gets two bursts in a row
     n = aw_slice.size();
-    if (n < lines.size()) tb_error($sformatf("%s: only %0d write bursts", phase, n));
+    expected_bursts = (NumMem == 1) ? lines.size() : lines.size() / NumSlices;
+    if (n < expected_bursts) tb_error($sformatf("%s: only %0d write bursts", phase, n));
     from = n / 10;
     to = n - n / 10;
     repeats = 0;
-    for (int unsigned i = from + 1; i < to; i++) begin
+    for (int unsigned i = from + 1; i < to && NumMem == 1; i++) begin
       if (aw_slice[i] == aw_slice[i-1]) begin
         repeats++;
         if (repeats <= 4)
@@ -314,15 +330,20 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
                    ));
       end
     end
-    tb_measure($sformatf("edge_%s_aw_same_slice_repeats", phase), real'(repeats), "");
+    if (NumMem == 1)
+      tb_measure($sformatf("edge_%s_aw_same_slice_repeats", phase), real'(repeats), "");
 
-    // Fills of both slices went out between the flush write-backs
+    // Fills of every slice went out between the flush write-backs
     for (int s = 0; s < NumSlices; s++) begin
-      tb_measure($sformatf("edge_%s_fills_slice%0d", phase, s), real'(count_of(ar_slice, s)), "");
+      string name;
+      name = $sformatf("%s_%s_fills_slice%0d", build_name, phase, s);
+      tb_measure(name, real'(count_of(ar_slice, s)), "");
       if (count_of(ar_slice, s) < 20)
         tb_error($sformatf("%s: slice %0d issued only %0d fills", phase, s, count_of(ar_slice, s)));
     end
-    tb_measure($sformatf("edge_%s_flush_cycles", phase), real'(took), "cycles");
+    tb_measure($sformatf(
+               "%s_%s_%s_cycles", build_name, phase, (op == OpFlushAll) ? "flush" : "clean"),
+               real'(took), "cycles");
   endtask
 
   // Every way of the first sets dirty in both slices, then misses into them that evict dirty
@@ -397,9 +418,58 @@ class hyd_test_edge_shared_port extends hyd_test_flush_base;
   endtask
 endclass
 
+// CLEAN of every line on the edge build while reads miss into every set
+class hyd_test_edge_shared_port_clean extends hyd_test_edge_shared_port;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    addr_t lines[$];
+    if (NumMem != 1 || NumSlices != 2) begin
+      tb_error("edge_shared_port_clean needs the edge build");
+      return;
+    end
+    wait_ready();
+    start_monitors();
+    start_port_watch();
+    env.set_latency(30, 30);
+    foreach (env.mem[m]) env.mem[m].r_interleave = 1;
+    evict_round(101);
+    dirty_lines(Cfg.SetsPerSlice, 0, 60, lines);
+    flush_round("clean_all", lines, 0, Cfg.SetsPerSlice - 1, OpClean);
+    foreach (env.mem[m]) env.mem[m].r_interleave = 0;
+    finish_checks();
+  endtask
+endclass
+
+// FLUSH_ALL under reads on the array build, with each memory port taking W beats in half the
+// cycles at random, so a slice frees a write-back entry about every 4 cycles as on the edge build
+class hyd_test_flush_reads_slow_w extends hyd_test_edge_shared_port;
+  function new(hyd_env e);
+    super.new(e);
+  endfunction
+
+  task body();
+    addr_t lines[$];
+    build_name = "array";
+    wait_ready();
+    start_monitors();
+    start_port_watch();
+    env.set_latency(30, 30);
+    dirty_lines(2 * Cfg.SetsPerSlice, 0, 60, lines);
+    foreach (env.mem[m]) env.mem[m].w_ready_percent = 50;
+    flush_round("slow_w", lines, 0, Cfg.SetsPerSlice - 1);
+    foreach (env.mem[m]) env.mem[m].w_ready_percent = 100;
+    finish_checks();
+  endtask
+endclass
+
 function automatic hyd_test_base create_feature_test(string name, hyd_env env);
   hyd_test_burst_kinds burst_kinds;
   hyd_test_edge_shared_port edge_shared_port;
+  hyd_test_edge_shared_port_clean edge_shared_port_clean;
+  hyd_test_flush_reads_slow_w flush_reads_slow_w;
   case (name)
     "burst_kinds": begin
       burst_kinds = new(env);
@@ -408,6 +478,14 @@ function automatic hyd_test_base create_feature_test(string name, hyd_env env);
     "edge_shared_port": begin
       edge_shared_port = new(env);
       return edge_shared_port;
+    end
+    "edge_shared_port_clean": begin
+      edge_shared_port_clean = new(env);
+      return edge_shared_port_clean;
+    end
+    "flush_reads_slow_w": begin
+      flush_reads_slow_w = new(env);
+      return flush_reads_slow_w;
     end
     default: return create_release_test(name, env);
   endcase

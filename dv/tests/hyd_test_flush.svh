@@ -112,7 +112,17 @@ class hyd_test_dr07_flush_at_cap extends hyd_test_flush_base;
     longint start;
     longint took;
     int unsigned d;
-    d = 64;
+    int unsigned bound;
+
+    // The shared memory port of the edge build frees one entry per slice every 4 cycles, and
+    // the writes at the cap get every second one, so the walker gets one line in 8 cycles there
+    if (NumMem < NumSlices) begin
+      d = 512;
+      bound = 8 * d + 1000;
+    end else begin
+      d = 64;
+      bound = 4 * d + 1000;
+    end
     wait_ready();
     start_monitors();
     set_part(0, 16'h0000);
@@ -123,9 +133,11 @@ class hyd_test_dr07_flush_at_cap extends hyd_test_flush_base;
     check_caps("at the cap", 0, 2);
     start_stream(part_user(1), 1, 6, 0, 60);
     env.wait_cycles(200);
-    flush_and_wait(start, took, 4 * d + 1000);
+    flush_and_wait(start, took, bound);
     tb_measure("flush_at_cap_cycles", real'(took), "cycles");
-    tb_info($sformatf("bound %0d cycles, %0d writes streamed", 4 * d + 1000, streamed));
+    tb_info($sformatf(
+            "bound %0d cycles, %0d dirty lines per slice, %0d writes streamed", bound, d, streamed
+            ));
     env.wait_cycles(300);
     stream_on = 0;
     quiesce();
