@@ -29,7 +29,8 @@ endmodule
 module hyd_cover_wbb (
     input logic clk_i,
     input logic rst_ni,
-    input logic none_available_i
+    input logic none_available_i,
+    input logic held_entry_taken_i
 );
   default clocking @(posedge clk_i);
   endclocking
@@ -38,6 +39,7 @@ module hyd_cover_wbb (
   default disable iff (!rst_ni);
 
   writeback_full: cover property (none_available_i);
+  wbb_entry_held: cover property (held_entry_taken_i);
   // verilog_format: on
 endmodule
 
@@ -98,9 +100,10 @@ bind hyd_slice hyd_cover_slice u_cover (
 );
 
 bind hyd_wbb hyd_cover_wbb u_cover (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .none_available_i(available == '0)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .none_available_i  (available == '0),
+    .held_entry_taken_i(others_turn_q && (available == 1) && other_took)
 );
 
 bind hyd_part_counters hyd_cover_part_counters u_cover (
