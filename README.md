@@ -196,10 +196,6 @@ There is no release yet. Each of these is open.
   known), because its unpaced narrow bursts keep R about 97% busy. R interleaves
   other IDs only at line-piece boundaries, and the load test paces by lines, not
   beats.
-- During FLUSH_ALL on the edge build with 64 sets dirty in every way, fill reads
-  stop for about 6,300 cycles until the walkers finish, so the reorder buffers
-  fill and every requester port stalls (`edge_shared_port`, known). The
-  specification says reads go on during FLUSH_ALL. The stall ends with the flush.
 - The reservation loop still has two order faults found by review (CR-12 and
   CR-14 in `doc/design_review.rst`): an in-flight queue head's slot carries the
   old head's stamp, and a write miss in S1 can take an MSHR freed in that cycle
