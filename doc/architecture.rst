@@ -599,14 +599,33 @@ Fill passes, walker visits and writes that may be written through reserve a
 write-back buffer entry at issue. A write reserves one during a FLUSH_ALL,
 when its partition is at its cap, or when S1 has sent it back for lacking
 one. The entry is used or released at S3. When one entry is left and both
-banks may want it, it goes to the bank holding the turn, and the turn passes
-(see the bank boundary below). A write that arrives needing an entry waits
-one cycle in its buffer before it can issue. During a software FLUSH_ALL the
-walker takes at least every second freed entry, and after a power failure it
-has first claim on every freed entry, so continuing writes cannot starve the
-flush. The walker also gets one issue cycle in four while an operation runs
-or while a partition with dirty lines is at its cap, and after a power
-failure it ranks directly below fill passes.
+banks may want it, it goes to the bank holding the turn (see the bank
+boundary below). A write that arrives needing an entry waits one cycle in its
+buffer before it can issue.
+
+The walker gets an issue slot every four cycles while an operation runs or
+while a partition with dirty lines is at its cap, and in that slot it goes
+ahead of a fill pass. After a power failure it ranks directly below fill
+passes. Freed entries alternate between the walker and the others during a
+walk. After a walker takes an entry, the write-back buffer holds the next
+free one back for fill passes and writes. The walker may then take an entry
+only while two or more are free, and it waits for at most 8 cycles with an
+entry free (see the write-back buffer below). During a maintenance operation
+the walker in turn has first claim on the entry after one that a fill pass or
+a write took. Other operations then take an entry only while one per bank is
+left over, so the walker gets at least every second freed entry. After a
+power failure nothing is held back and the walker has first claim on every
+freed entry, so continuing writes cannot starve the flush.
+
+We need the held-back entry because the walker's slot and the memory port
+can run at the same period. On the edge build each slice frees one entry
+every 4 cycles through the shared memory port. When the free cycle of a slice
+lined up with the slot, the walker took every entry in its slot, the slice's
+fill passes never got one, and all of its MSHRs ended up waiting for a pass.
+No fill read left, the reorder buffers filled and every requester port
+stalled until the walkers finished. Which slice locked depended on when the
+write-back stream started relative to the slot counter. An array slice with
+W backpressure on its memory port can fall into the same period.
 
 Wait queue
 ~~~~~~~~~~
@@ -882,6 +901,20 @@ two-line send queue, so the memory port takes a whole line per handshake
 with no gap between lines. A copy read has priority over read-ahead on its
 RAM. A sent entry frees once no copy or S1 lookup still refers to it. The
 memory port's tracker covers the line from then until its B.
+
+The buffer also keeps the others' turn flag for the walkers. A walker
+reservation sets it, and a reservation by a fill pass or a write clears it.
+While it is set, the walkers of both banks see their entry check fail when
+exactly one entry is free (after the used and reserved counts), so at most
+one entry is held back. A counter clears the flag once an entry has been free
+for 8 consecutive cycles with the flag set. Without that limit a hint that
+cannot turn into a take, such as a write held for lack of acknowledge space,
+would stall the walker for good. The flag, the counter and the counts are
+flops, so the check adds no path from one bank's issue choice to the other's.
+The flag is held clear while the latched power-fail flag of the maintenance
+controller is set. Assertions check that at most one entry is held back, that
+no entry is held back for more than 8 cycles, and that nothing is held back
+after a power failure.
 
 Response queues
 ~~~~~~~~~~~~~~~
@@ -1408,6 +1441,18 @@ flush then misses 4,400. The target holds only while each bank has fewer than
 about 200 marked sets, so the same-set period of the walker is what limits
 the flush.
 
+The entry held back for other operations after a walker take costs nothing
+here, because with no other traffic the buffer still holds 15 lines for the
+memory port. ``flush_target`` and ``dr14_flush_packed`` measured 4,169 cycles
+with and without it (``make test``). Under continuing misses the walkers get
+about every second freed entry, so a flush takes longer. On the edge build
+``edge_shared_port`` measured 7,578 to 7,584 cycles for its first flush,
+with the reads in clean sets, and 7,320 to 7,335 for its second, with the
+reads in every set. Each slice sent 1,081 to 1,166 fill reads during each
+flush (seeds 1 to 5 and 11, ``make test-run-edge_shared_port.SEED.gate
+BUILD=edge``). Before the change, these fills stopped in one slice for the
+whole flush.
+
 Load
 ~~~~
 
@@ -1573,6 +1618,9 @@ The table lists the signals that cross and how.
      - a flop set while the bank holds or receives a write entry, ORed with
        the offered fill pass and the waiting walker visit, which are flops
        of the MSHR file and the walker
+   * - walker's write-back entry check
+     - write-back buffer, walker eligibility of both banks
+     - the others' turn flop and the used and reserved counts
    * - MSHR release
      - fill pass at S1, request buffers
      - not at all, because only the bank of a line can wait for its MSHR
@@ -1590,8 +1638,13 @@ The write-back buffer splits its last entry by the hints. Each bank
 registers its hint one cycle ahead, and the hint covers every request that
 may ask in the next cycle, because a write that arrives needing an entry
 waits one cycle in its buffer. When both hints are set and one entry is
-left, it goes to the bank holding the turn, and the turn passes. A hint that
-turns out unused only costs the other bank that cycle. No register delays
+left, it goes to the bank holding the turn. The turn passes when that bank
+takes the entry, or once it has held the turn for two such cycles without
+taking it. The MSHR file offers fill passes to the two banks in alternate
+cycles, so a turn that passed every cycle could stay out of phase with the
+offers. Each bank would then hold the turn only in the cycles when its own
+pass is not offered, and neither pass would get the entry. A hint that turns
+out unused costs the other bank at most two cycles. No register delays
 what one bank sees of the other's MSHRs and write-back entries, because the
 CAMs read every entry from flops that hold all entries made up to the cycle
 before. Assertions check the boundary: in ``hyd_slice`` no bank asks for a

@@ -211,8 +211,8 @@ Second review
        lasted.
      - serious
      - During a power-fail flush the walker has first claim on freed
-       write-back entries, and during a software FLUSH_ALL it gets at least
-       every second freed entry.
+       write-back entries, and during a software operation it gets at least
+       every second freed entry (see WS-2 for the sharing during walks).
      - ``sr2_power_fail_under_writes``, throttle unit bench
        ``maint_ctrl``. The models cannot show this, because it is a question
        of rate.
@@ -621,3 +621,84 @@ rule (C3). The review found no fault in C2.
        bound. The README gives both figures.
      - ``load_80`` (known)
 
+
+Review of write-back entry sharing during walks
+-----------------------------------------------
+
+On the edge build ``edge_shared_port`` stalled every requester port during
+FLUSH_ALL. A first rule change let freed write-back entries alternate between
+the walker and the other operations during a software FLUSH_ALL, and passed
+the last-entry turn between the banks less often. It was reviewed against the
+requirements and the documents before its RTL, and the built rules take the
+fixes below. The first row is the original failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - slot lock
+     - Edge build, FLUSH_ALL with 64 sets dirty in every way while every
+       port reads misses. Each slice frees one write-back entry every 4
+       cycles through the shared memory port, the period of the walker's
+       slot. When the free cycle of a slice lined up with the slot, the
+       walker took every entry, the slice's fill passes never got one, all
+       32 MSHRs waited for a pass and no fill read left for about 6,300
+       cycles. The phase depended on the seed.
+     - serious
+     - After a walker takes an entry, one free entry is held back for fill
+       passes and writes. The last-entry turn stays with a bank for up to
+       two cycles, because the banks' fill passes are offered in alternate
+       cycles.
+     - ``edge_shared_port`` seeds 1 to 5 and 11
+   * - WS-1
+     - Array, FLUSH_ALL of 2,048 dirty lines per slice while port 0 holds
+       BREADY low. Its writes in slice 0 cannot issue but keep their hint
+       set. A rule that refused the walker while any hint was set and
+       waited 8 cycles after each walker take would give the walker one
+       visit in 9 cycles, far below one issue slot in four.
+     - serious
+     - The walker is refused only when exactly one entry is free, so
+       exactly one entry is held back and the walker is never refused while
+       entries pile up. The hold ends once an entry has been free for 8
+       consecutive cycles. Assertions in ``hyd_wbb`` check both.
+     - ``flush_target``, ``dr14_flush_packed``, ``dr07_flush_at_cap``
+   * - WS-2
+     - The same slot lock happens in CLEAN and CLEAN_INV, and with the
+       cleaner at the cap, because the walker holds its slot in every walk.
+       On the array build a memory that takes W at one burst in four cycles
+       gives each slice the same period.
+     - serious
+     - The entry is held back in every walk. Only the power-fail flush is
+       exempt, gated by the latched power-fail flag. CLEAN also has the
+       opposite case. With entries freeing one cycle after the slot, a fill
+       pass takes each of them, because outside its slot the walker ranks
+       below fill passes, and the walker gets none. So during every
+       maintenance operation, not only FLUSH_ALL, the walker now has first
+       claim on the entry after one that another operation took.
+     - ``edge_shared_port_clean``, ``flush_reads_slow_w``,
+       ``rel_maint_under_traffic``
+   * - WS-3
+     - ``dr07_flush_at_cap`` assumed the walker's share of an array memory
+       port. On the edge build each slice frees one entry every 4 cycles
+       through the shared port, and the writes at the cap get every second
+       one, so the walker writes back one line in 8 cycles.
+     - minor
+     - The edge bound is 8 x D + 1,000 cycles, and the edge run uses D =
+       512.
+     - ``dr07_flush_at_cap`` (edge)
+   * - WS-4
+     - The interface specification promised the walker one issue cycle in
+       four during an operation, and the test plan said the walker takes a
+       freed entry ahead of a waiting fill pass. With an entry held back
+       both are false right after a walker take.
+     - minor
+     - The walker keeps its slot, and it is guaranteed every second freed
+       entry during a maintenance operation. The cover point
+       ``flush_walker_claim`` now names the case where a fill pass took the
+       previous entry.
+     - ``flush_walker_claim``, ``wbb_entry_held``

@@ -592,8 +592,12 @@ share of PART_HIGH_WM. The slice then writes the partition's dirty lines to
 memory, keeping them valid, until the count is below the share again. The
 walker of each bank does the cleaning, as it does for maintenance operations.
 While it cleans a partition that is at its cap share, and while a maintenance
-operation runs, the walker gets at least one issue cycle in four, whatever the
-traffic. A partition at its cap whose watermark share is above its cap share
+operation runs, the walker gets an issue slot every four cycles, whatever the
+traffic. Freed write-back buffer entries are shared during a walk. Misses and
+writes get every second freed entry while they want one, and during a
+maintenance operation the walker is guaranteed every second freed entry. After
+the walker takes an entry, one free entry is held back for the others for at
+most 8 cycles, so the walker may issue in a later slot. A partition at its cap whose watermark share is above its cap share
 is not cleaned. Its writes that would make a line dirty are written through
 until its dirty lines leave by eviction or a maintenance operation.
 
@@ -702,10 +706,10 @@ FLUSH_ALL and flush_done
 FLUSH_ALL ends even while writes continue, because every write that would
 make a line dirty is written through while it runs. Once both walkers of a
 slice have finished, no line of the slice is dirty, and the slice holds every
-new write that would make a line dirty in its request buffers. Reads go on. The slice reports its flush
-done when no MSHR holds written bytes, no write that issued before the hold
-is left in its pipelines, its write-back buffer is empty and every write-back
-has its B. ``flush_done_o`` (and FLUSH_DONE in MAINT_STATUS) rises when every
+new write that would make a line dirty in its request buffers. Reads go on
+throughout. The slice reports its flush done when no MSHR holds written
+bytes, no write that issued before the hold is left in its pipelines, its
+write-back buffer is empty and every write-back has its B. ``flush_done_o`` (and FLUSH_DONE in MAINT_STATUS) rises when every
 slice has reported done, and stays high until the next START. The held
 writes are released in that cycle and not when their own slice is done, so no
 write gets its B between a slice's done and ``flush_done_o``.
@@ -716,8 +720,13 @@ memory. After a software FLUSH_ALL the slices leave write-through, and new
 writes make lines dirty again.
 
 During a software FLUSH_ALL, while the walker still has a dirty set to
-visit, it gets at least every second write-back buffer entry that frees, so
-continuing writes cannot starve it.
+visit, freed write-back buffer entries are shared as described under Dirty
+cap and write-through. The walker gets at least every second entry that
+frees, so continuing writes cannot starve it, and misses and writes get the
+others while they want them, so fills go on during the flush. On the edge
+build, for example, each slice frees one entry every 4 cycles through the
+shared memory port, so under continuing misses the walker writes back about
+one line every 8 cycles per slice.
 
 Power failure
 ~~~~~~~~~~~~~

@@ -90,9 +90,12 @@ Requirements' corner cases
        memory.
    * - ``dr07_flush_at_cap``
      - FLUSH_ALL issued with a partition at its cap while every port keeps
-       writing to it. The flush must end within 4 x D + 1,000 cycles, where
-       D is the dirty lines per slice at the start, because the walker gets
-       at least every second freed write-back entry.
+       writing to it. The flush must end within 4 x D + 1,000 cycles on the
+       array build (D = 64), where D is the dirty lines per slice at the
+       start, because the walker gets at least every second freed
+       write-back entry. On the edge build the bound is 8 x D + 1,000 cycles
+       (D = 512), because each slice frees one entry every 4 cycles through
+       the shared memory port.
    * - ``same_id_four_slices``
      - Four same-ID reads to four slices, the first missing, with the
        reorder buffer filled by other IDs. The reads return in AR order and
@@ -420,8 +423,20 @@ Feature tests
        gets two write bursts in a row. Fills of both slices go out during
        each flush, and memory equals the model at ``flush_done_o``. The order
        of fill reads also depends on MSHRs and returns, so it is measured and
-       not checked. Known failure: in the second round no fill read leaves
-       the port until the walkers finish, and the watchdog stops the test.
+       not checked. The requester watchdog (6,000 cycles without a
+       handshake) stops the test if the reads stall during a flush.
+   * - ``edge_shared_port_clean``
+     - Edge build only. The 64 sets are dirtied in every way as above and
+       one line of every other set, then CLEAN of all lines runs under fill
+       reads into every set. The same checks as in ``edge_shared_port`` show
+       that reads go on during CLEAN.
+   * - ``flush_reads_slow_w``
+     - Array build. FLUSH_ALL of 2,048 dirty lines per slice under fill
+       reads into every set, while every memory port takes a W beat in half
+       the cycles at random (about one write burst in four cycles). Fills of
+       every slice must go out during the flush, memory port 0 carries
+       slice 0's write bursts with two W beats each, and memory equals the
+       model at ``flush_done_o``.
    * - ``counter_both_banks``
      - Both banks of every slice hit one partition every cycle for 1,000
        cycles, then miss. CNT_READ_HIT and CNT_READ_MISS of every partition
@@ -648,8 +663,11 @@ names from the first line of each row, so a row keeps all its names there.
    * - ``flush_hold_writes``
      - A write is held between the walkers' end and ``flush_done_o``.
    * - ``flush_walker_claim``
-     - The walker takes a freed write-back entry ahead of a waiting fill
-       pass.
+     - After a fill pass or a write took the previous freed write-back
+       entry, the walker takes the next one ahead of a waiting fill pass.
+   * - ``wbb_entry_held``
+     - During a walk, a fill pass or a write takes the one entry held back
+       after a walker take.
    * - ``power_fail_during_op``
      - Power fails during a software operation.
    * - ``reset_mid_traffic``, ``first_cycle_access``
