@@ -152,9 +152,9 @@ module hyd_wbb
   // Others' turn during a walk
   // After a walker takes an entry, it may take another only while two or more
   // are free, so one freed entry waits for a fill pass or a write. The entry is
-  // held back for at most HoldLimit cycles in a row, because a write that
-  // cannot issue still shows in the hints and must not stall the walk. The
-  // power-fail flush never holds an entry back.
+  // held back for at most HoldLimit cycles in a row, because a write held for
+  // lack of acknowledge space may never take it and the walk must not stall
+  // behind it. The power-fail flush never holds an entry back.
   logic others_turn_q;
   logic [HoldWidth-1:0] hold_count_q;
   logic walker_took;
@@ -171,10 +171,12 @@ module hyd_wbb
       others_turn_q <= 1'b0;
       hold_count_q  <= '0;
     end else begin
-      if (power_failed_i || other_took || hold_expired) begin
+      if (power_failed_i || other_took) begin
         others_turn_q <= 1'b0;
       end else if (walker_took) begin
         others_turn_q <= 1'b1;
+      end else if (hold_expired) begin
+        others_turn_q <= 1'b0;
       end
       if (power_failed_i || other_took || walker_took || hold_expired || !others_turn_q ||
           (available == '0)) begin
