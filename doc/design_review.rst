@@ -680,7 +680,8 @@ fixes below. The first row is the original failure.
        below fill passes, and the walker gets none. So during every
        maintenance operation, not only FLUSH_ALL, the walker now has first
        claim on the entry after one that another operation took.
-     - ``edge_shared_port_clean``, ``flush_reads_slow_w``,
+     - ``edge_shared_port_clean`` (seeds 1 and 5 stopped every port on
+       the RTL before the change), ``flush_reads_slow_w``,
        ``rel_maint_under_traffic``
    * - WS-3
      - ``dr07_flush_at_cap`` assumed the walker's share of an array memory
