@@ -34,6 +34,7 @@ module hyd_wbb
     input  logic         [BanksPerSlice-1:0]                        reserve_i,
     input  logic         [BanksPerSlice-1:0]                        wants_i,
     input  logic         [BanksPerSlice-1:0]                        walker_issue_i,
+    input  logic         [BanksPerSlice-1:0]                        others_hint_i,
     input  logic                                                    power_failed_i,
     output logic         [BanksPerSlice-1:0]                        reserve_ok_o,
     output logic         [BanksPerSlice-1:0]                        walker_ok_o,
@@ -155,22 +156,38 @@ module hyd_wbb
   // held back for at most HoldLimit cycles in a row, because a write held for
   // lack of acknowledge space may never take it and the walk must not stall
   // behind it. The power-fail flush never holds an entry back.
+  //
+  // Nothing is held back until a fill pass or a write has shown in the hints
+  // since the walker's take, or a flush with no other traffic would lose an
+  // entry for nobody. The sighting is kept, because the MSHR file offers
+  // passes to the banks in alternate cycles and the hints can flicker.
   logic others_turn_q;
+  logic others_seen_q;
   logic [HoldWidth-1:0] hold_count_q;
   logic walker_took;
   logic other_took;
   logic hold_expired;
+  logic holding;
+  logic walker_ok;
 
   assign walker_took = |(reserve_i & walker_issue_i);
   assign other_took = |(reserve_i & ~walker_issue_i);
   assign hold_expired = others_turn_q && (available != '0) &&
       (hold_count_q == HoldWidth'(HoldLimit - 1));
 
+  assign holding = others_turn_q && (others_seen_q || (others_hint_i != '0));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       others_turn_q <= 1'b0;
+      others_seen_q <= 1'b0;
       hold_count_q  <= '0;
     end else begin
+      if (power_failed_i || other_took || walker_took || hold_expired || !others_turn_q) begin
+        others_seen_q <= 1'b0;
+      end else if (others_hint_i != '0) begin
+        others_seen_q <= 1'b1;
+      end
       if (power_failed_i || other_took) begin
         others_turn_q <= 1'b0;
       end else if (walker_took) begin
@@ -187,8 +204,8 @@ module hyd_wbb
     end
   end
 
-  assign walker_ok_o = {BanksPerSlice{power_failed_i || !others_turn_q ||
-                                      (available != RsvWidth'(1))}};
+  assign walker_ok = power_failed_i || !holding || (available != RsvWidth'(1));
+  assign walker_ok_o = {BanksPerSlice{walker_ok}};
 
   // Room beyond one entry per bank, which is kept for the walker when it has
   // first claim
