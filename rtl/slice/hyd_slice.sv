@@ -638,6 +638,7 @@ module hyd_slice
       .reserve_i(wbb_reserve),
       .wants_i(wbb_may_want),
       .walker_issue_i(walk_issue),
+      .others_hint_i(wbb_hint | pass_valid),
       .power_failed_i(power_failed),
       .reserve_ok_o(wbb_reserve_ok),
       .walker_ok_o(wbb_walker_ok),
