@@ -171,6 +171,7 @@ module hyd_mshr_prop #(
       .reserve_i      (pass_issue_i),
       .wants_i        (pass_valid_o),
       .walker_issue_i ('0),
+      .others_hint_i  ('0),
       .power_failed_i (1'b0),
       .reserve_ok_o   (reserve_ok_o),
       .walker_ok_o    (),
