@@ -607,10 +607,11 @@ The walker gets an issue slot every four cycles while an operation runs or
 while a partition with dirty lines is at its cap, and in that slot it goes
 ahead of a fill pass. After a power failure it ranks directly below fill
 passes. Freed entries alternate between the walker and the others during a
-walk. After a walker takes an entry, the write-back buffer holds the next
-free one back for fill passes and writes. The walker may then take an entry
-only while two or more are free, and it waits for at most 8 cycles with an
-entry free (see the write-back buffer below). During a maintenance operation
+walk. After a walker takes an entry, and once a fill pass or a write has
+shown that it may want one, the write-back buffer holds the next free entry
+back for them. The walker may then take an entry only while two or more are
+free, and it waits for at most 8 cycles with an entry free (see the
+write-back buffer below). During a maintenance operation
 the walker in turn has first claim on the entry after one that a fill pass or
 a write took. Other operations then take an entry only while one per bank is
 left over, so the walker gets at least every second freed entry. After a
@@ -904,10 +905,17 @@ memory port's tracker covers the line from then until its B.
 
 The buffer also keeps the others' turn flag for the walkers. A walker
 reservation sets it, and a reservation by a fill pass or a write clears it.
-While it is set, the walkers of both banks see their entry check fail when
+While it is set and a write-back hint of either bank other than the walker's
+(the write entry flop or the offered fill pass) has been seen since the
+walker's take, the walkers of both banks see their entry check fail when
 exactly one entry is free (after the used and reserved counts), so at most
-one entry is held back. A counter clears the flag once an entry has been free
-for 8 consecutive cycles with the flag set. Without that limit a hint that
+one entry is held back. The sighting is kept in a flop, because the MSHR
+file offers fill passes to the banks in alternate cycles and a single bank's
+pass hint is set only every other cycle. Without the hints, a flush with no
+other traffic would hold an entry back for nobody. With the four entries of
+the reduced configuration, the slice bench's ``walk_rate`` case then took
+272 cycles against its bound of 252. A counter clears the flag once an entry
+has been free for 8 consecutive cycles with the flag set. Without that limit a hint that
 cannot turn into a take, such as a write held for lack of acknowledge space,
 would stall the walker for good. The flag, the counter and the counts are
 flops, so the check adds no path from one bank's issue choice to the other's.
@@ -1442,8 +1450,7 @@ about 200 marked sets, so the same-set period of the walker is what limits
 the flush.
 
 The entry held back for other operations after a walker take costs nothing
-here, because with no other traffic the buffer still holds 15 lines for the
-memory port. ``flush_target`` and ``dr14_flush_packed`` measured 4,169 cycles
+here, because with no other traffic nothing is held back. ``flush_target`` and ``dr14_flush_packed`` measured 4,169 cycles
 with and without it (``make test``). Under continuing misses the walkers get
 about every second freed entry, so a flush takes longer. On the edge build
 ``edge_shared_port`` measured 7,578 to 7,584 cycles for its first flush,

@@ -665,8 +665,15 @@ fixes below. The first row is the original failure.
      - The walker is refused only when exactly one entry is free, so
        exactly one entry is held back and the walker is never refused while
        entries pile up. The hold ends once an entry has been free for 8
-       consecutive cycles. Assertions in ``hyd_wbb`` check both.
-     - ``flush_target``, ``dr14_flush_packed``, ``dr07_flush_at_cap``
+       consecutive cycles. Assertions in ``hyd_wbb`` check both. Holding the
+       entry back with no other taker in sight was also wrong: in the
+       reduced configuration (four entries, 4-cycle memory) a FLUSH_ALL with
+       no other traffic took 272 cycles against the 252 of the slice
+       bench's ``walk_rate`` case. An entry is therefore held back only after
+       a fill pass or write hint of either bank, not the walker's own, has
+       been seen since the walker's take.
+     - ``flush_target``, ``dr14_flush_packed``, ``dr07_flush_at_cap``,
+       slice unit test ``walk_rate``
    * - WS-2
      - The same slot lock happens in CLEAN and CLEAN_INV, and with the
        cleaner at the cap, because the walker holds its slot in every walk.

@@ -596,8 +596,9 @@ operation runs, the walker gets an issue slot every four cycles, whatever the
 traffic. Freed write-back buffer entries are shared during a walk. Misses and
 writes get every second freed entry while they want one, and during a
 maintenance operation the walker is guaranteed every second freed entry. After
-the walker takes an entry, one free entry is held back for the others for at
-most 8 cycles, so the walker may issue in a later slot. A partition at its
+the walker takes an entry, one free entry is held back for the misses and
+writes that may want it, for at most 8 cycles, so the walker may issue in a
+later slot. A partition at its
 cap whose watermark share is above its cap share is not cleaned. Its writes that would make a line dirty are written through
 until its dirty lines leave by eviction or a maintenance operation.
 
