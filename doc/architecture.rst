@@ -1453,9 +1453,9 @@ The entry held back for other operations after a walker take costs nothing
 here, because with no other traffic nothing is held back. ``flush_target`` and ``dr14_flush_packed`` measured 4,169 cycles
 with and without it (``make test``). Under continuing misses the walkers get
 about every second freed entry, so a flush takes longer. On the edge build
-``edge_shared_port`` measured 7,578 to 7,584 cycles for its first flush,
-with the reads in clean sets, and 7,320 to 7,335 for its second, with the
-reads in every set. Each slice sent 1,081 to 1,166 fill reads during each
+``edge_shared_port`` measured 7,575 to 7,584 cycles for its first flush,
+with the reads in clean sets, and 7,326 to 7,338 for its second, with the
+reads in every set. Each slice sent 1,080 to 1,166 fill reads during each
 flush (seeds 1 to 5 and 11, ``make test-run-edge_shared_port.SEED.gate
 BUILD=edge``). Before the change, these fills stopped in one slice for the
 whole flush.
