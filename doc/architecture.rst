@@ -1450,8 +1450,9 @@ about 200 marked sets, so the same-set period of the walker is what limits
 the flush.
 
 The entry held back for other operations after a walker take costs nothing
-here, because with no other traffic nothing is held back. ``flush_target`` and ``dr14_flush_packed`` measured 4,169 cycles
-with and without it (``make test``). Under continuing misses the walkers get
+here, because with no other traffic nothing is held back. ``flush_target``
+and ``dr14_flush_packed`` measured 4,169 cycles with and without the rule
+(``make test``). Under continuing misses the walkers get
 about every second freed entry, so a flush takes longer. On the edge build
 ``edge_shared_port`` measured 7,575 to 7,584 cycles for its first flush,
 with the reads in clean sets, and 7,326 to 7,338 for its second, with the
