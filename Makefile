@@ -474,17 +474,20 @@ gate-check-eqcheck-routed: gate-start
 # GATE_LAYOUT names the layout flow's results folder, with a folder for each unit.
 # Every unit there with a routed netlist is proved against its RTL module at the
 # reduced configuration, guided by the stages of its own synthesis. The top is
-# read from the netlist's first module line. GATE_UNIT_NETLIST=1_2_yosys.v proves
-# the units' synthesized netlists instead.
+# read from the netlist's first module line. The synchronizers keep their default
+# parameters, as in the top. GATE_UNIT_NETLIST=1_2_yosys.v proves the units'
+# synthesized netlists instead.
 GATE_LAYOUT ?=
 GATE_UNIT_NETLIST ?= 6_final.v
+GATE_SYNCHRONIZERS := reset_sync power_fail_sync
 GATE_LAYOUT_UNITS = $(notdir $(patsubst %/,%,$(dir $(wildcard $(GATE_LAYOUT)/*/$(GATE_UNIT_NETLIST)))))
 
 gate-check-unit-%: gate-start
 	$(call check,gate,unit-$*,netlist=$(GATE_LAYOUT)/$*/$(GATE_UNIT_NETLIST); \
 	  top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$netlist | head -n 1) && [ -n "$$top" ] && \
 	  $(call flist,$(GATE_BUILD)) && $(GATE_EQCHECK) $$top $(OUT)/flist/$(GATE_BUILD).f $$netlist \
-	  $(GATE_LAYOUT)/$*/$(GATE_LAYOUT_STAGES) $(GATE_OUT)/unit/$* Cfg=hyd_pkg::HydReducedCfg)
+	  $(GATE_LAYOUT)/$*/$(GATE_LAYOUT_STAGES) $(GATE_OUT)/unit/$* \
+	  $(if $(filter $(GATE_SYNCHRONIZERS),$*),,Cfg=hyd_pkg::HydReducedCfg))
 
 # Each target ends in the group's summary, which fails if a check failed
 gate-test gate-xreset gate-eqcheck gate-eqcheck-routed: gate-%: gate-check-%
@@ -500,7 +503,7 @@ gate: gate-check-test gate-check-xreset gate-check-eqcheck $(if $(GATE_ROUTED),g
 # Each unit of the reduced configuration is synthesized and laid out on its own
 # from syn/config.mk and syn/hyd.sdc, one unit after another. The layout check then
 # reads the flow's logs and reports of every unit, and fails on any that is missing.
-PNR_UNITS ?= port xbar rsp slice mem regs
+PNR_UNITS ?= port xbar rsp slice mem regs reset_sync power_fail_sync
 PNR_WORK := $(ABS_OUT)/layout
 
 .PHONY: pnr

@@ -4,11 +4,15 @@
 # buffers, response queues and reorder entries keep their full width at any set
 # count. We lay it out unit by unit instead: HYD_UNIT picks one unit, built as its
 # own top at HydReducedCfg with its other parameters at their defaults (port 0,
-# slice 0, the memory port of slice 0).
+# slice 0, the memory port of slice 0). The reset and power-fail synchronizers of
+# the top are units of their own, with their default parameters as the top sets
+# them. Beyond these units the top only wires them together and holds one flop
+# (accept, which opens the ports once every slice is initialized) and two
+# reductions (the slices' event outputs and the idle flag), which no unit covers.
 export PLATFORM = asap7
 
 HYD_UNIT ?= slice
-HYD_UNITS := port xbar rsp slice mem regs
+HYD_UNITS := port xbar rsp slice mem regs reset_sync power_fail_sync
 
 HYD_TOP_port := hyd_port
 HYD_TOP_xbar := hyd_xbar
@@ -16,6 +20,8 @@ HYD_TOP_rsp := hyd_rsp_return
 HYD_TOP_slice := hyd_slice
 HYD_TOP_mem := hyd_mem_port
 HYD_TOP_regs := hyd_regs
+HYD_TOP_reset_sync := hyd_rst_sync
+HYD_TOP_power_fail_sync := hyd_sync
 
 ifeq ($(HYD_TOP_$(HYD_UNIT)),)
 $(error HYD_UNIT must be one of $(HYD_UNITS), not '$(HYD_UNIT)')
@@ -24,7 +30,8 @@ endif
 export DESIGN_NAME = $(HYD_TOP_$(HYD_UNIT))
 export DESIGN_NICKNAME = hyd_llc
 export FLOW_VARIANT = $(HYD_UNIT)
-export VERILOG_TOP_PARAMS = Cfg hyd_pkg::HydReducedCfg
+HYD_SYNCHRONIZERS := reset_sync power_fail_sync
+export VERILOG_TOP_PARAMS = $(if $(filter $(HYD_SYNCHRONIZERS),$(HYD_UNIT)),,Cfg hyd_pkg::HydReducedCfg)
 
 HYD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -62,7 +69,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 HYD_UTILIZATION_xbar := 3
 HYD_UTILIZATION_rsp := 10
 HYD_UTILIZATION_regs := 15
+
+# The synchronizers hold two flops each. A core sized by utilization would be
+# about a micron wide, below the 5.4 um pitch of the power stripes, so they get a
+# fixed core of 14 um instead.
+ifneq ($(filter $(HYD_SYNCHRONIZERS),$(HYD_UNIT)),)
+export DIE_AREA = 0 0 16.2 16.2
+export CORE_AREA = 1.08 1.08 15.12 15.12
+else
 export CORE_UTILIZATION = $(or $(HYD_UTILIZATION_$(HYD_UNIT)),40)
+endif
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_DENSITY = 0.55
