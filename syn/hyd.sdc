@@ -26,12 +26,47 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 # Asynchronous inputs
 # At the top, rst_ni asserts asynchronously and is released through the reset
 # synchronizer, and power_fail_i enters through a two-flop synchronizer, so neither
-# port has a same-cycle path to time. The units laid out on their own receive both
-# behind these synchronizers. The registers' power_fail_i is then a flop output
-# and stays timed. A unit's rst_ni stays cut, because the release from the one
-# synchronizer to every flop of the cache runs through the top's reset tree, which
-# no unit layout holds. Only the top has the memory ports' response inputs.
-set_false_path -from [get_ports rst_ni]
-if {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0} {
+# port has a same-cycle path to time. The synchronizers are laid out as units of
+# their own, whose inputs (rst_ni of hyd_rst_sync, d_i of hyd_sync) are these
+# asynchronous pins. Every other unit receives both behind the synchronizers, and
+# the registers' power_fail_i is then a flop output and stays timed. Only the top
+# has the memory ports' response inputs.
+set top [expr {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0}]
+set reset_synchronizer [expr {[llength [get_ports -quiet rst_no]] > 0}]
+set power_fail_synchronizer [expr {[llength [get_ports -quiet d_i]] > 0}]
+
+if {$top || $reset_synchronizer} {
+  set_false_path -from [get_ports rst_ni]
+}
+if {$top} {
   set_false_path -from [get_ports power_fail_i]
+}
+if {$power_fail_synchronizer} {
+  set_false_path -from [get_ports d_i]
+}
+
+# Reset release
+# The second flop of the reset synchronizer releases every flop of the cache
+# through the top's reset tree, and the recovery and removal checks at the flops'
+# reset pins time it. We split the cycle three ways: 250 ps from that flop's clock
+# to the synchronizer's output pin, 1,000 ps for the top's tree (40%, the share a
+# data port leaves outside a unit, because the tree must reach every unit from one
+# flop), and the remaining 1,250 ps for the unit's own tree and the recovery time.
+# The earliest release is timed like the data ports (50 ps in, 25 ps hold out).
+set reset_launch 250
+set reset_tree 1000
+set reset_input_max [expr {$reset_launch + $reset_tree}]
+set reset_output_max [expr {$clock_period - $reset_launch}]
+
+if {!$top && !$reset_synchronizer && [llength [get_ports -quiet rst_ni]] > 0} {
+  set_input_delay -max $reset_input_max -clock core_clock [get_ports rst_ni]
+  set_input_delay -min $input_min -clock core_clock [get_ports rst_ni]
+
+  # Assertion clears every flop at once and is held for many cycles, so the
+  # falling edge has nothing to meet.
+  set_false_path -fall_from [get_ports rst_ni]
+}
+if {$reset_synchronizer} {
+  set_output_delay -max $reset_output_max -clock core_clock [get_ports rst_no]
+  set_output_delay -min $output_min -clock core_clock [get_ports rst_no]
 }
