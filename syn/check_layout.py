@@ -7,11 +7,17 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
+
+# The reset synchronizer's own reset input is the chip's asynchronous reset, so
+# its flops have no timed release.
+UNTIMED_RELEASE = {"reset_sync"}
+
 LOGS = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
 
 NETS = re.compile(r"nets routed (\d+) unrouted (\d+)")
-SLACK = re.compile(r"corner (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+) failing (\d+)")
+SLACK = re.compile(r"corner (\w+) (setup|hold|recovery|removal) worst (-?[\d.]+) total (-?[\d.]+) failing (\d+)")
+NO_PATHS = re.compile(r"corner (\w+) (setup|hold|recovery|removal) no paths")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)")
 
 
@@ -49,6 +55,7 @@ def check_unit(work, unit):
     lines = (reports / "6_corner_slack.rpt").read_text().splitlines()
     routed = None
     slacks = {}
+    untimed = set()
     for line in lines:
         if match := NETS.fullmatch(line):
             routed, unrouted = int(match[1]), int(match[2])
@@ -59,14 +66,19 @@ def check_unit(work, unit):
             slacks[match[1], match[2]] = (worst, total, int(match[5]))
             if worst < 0:
                 problems.append(f"{match[1]} {match[2]} slack {worst} ps")
+        elif match := NO_PATHS.fullmatch(line):
+            untimed.add((match[1], match[2]))
+            if match[2] in ("setup", "hold") or unit not in UNTIMED_RELEASE:
+                problems.append(f"{match[1]} {match[2]} has no timed path")
         else:
             raise ValueError(f"unparsed line in 6_corner_slack.rpt: {line!r}")
-    missing = [f"{c} {k}" for c in CORNERS for k in CHECKS if (c, k) not in slacks]
+    missing = [f"{c} {k}" for c in CORNERS for k in CHECKS if (c, k) not in slacks.keys() | untimed]
     if routed is None or missing:
         raise ValueError(f"6_corner_slack.rpt lacks {', '.join(missing) or 'the routed nets'}")
 
     figures = ", ".join(f"{c} {k} {slacks[c, k][0]:+.1f} ps (TNS {slacks[c, k][1]:.1f}, "
-                        f"{slacks[c, k][2]} failing)" for c in CORNERS for k in CHECKS)
+                        f"{slacks[c, k][2]} failing)" if (c, k) in slacks else f"{c} {k} untimed"
+                        for c in CORNERS for k in CHECKS)
     print(f"{unit}: {int(cells)} cells, {routed} nets routed, DRC {int(violations)}, {figures}, "
           f"{seconds / 60:.1f} min")
     return problems
