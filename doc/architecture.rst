@@ -1619,6 +1619,135 @@ the same reason the crossbar holds the request fields that issue decides on
 in the arrival cycle once per slice, while the line data and byte mask are
 held once per port.
 
+Layout
+~~~~~~
+
+``make pnr`` lays out the reduced configuration one unit at a time, because
+the reduced top synthesizes to about 1.8 million cells. Each unit is its own
+top with the same constraints: the 2.5 ns clock and 40% of the period outside
+the unit on every data port. The reset synchronizer (``hyd_rst_sync``) and
+the power-fail synchronizer (``hyd_sync``) are laid out as two small units as
+well. Outside the units the top holds only their wiring, the accept flop that
+opens the ports and two reductions (the event outputs and the idle flag),
+which no layout covers yet.
+
+The release of the reset is timed. The ASAP7 libraries have one flop with an
+asynchronous reset and set (``DFFASRHQNx1``, in every threshold voltage), and
+its Liberty views carry recovery and removal arcs from ``RESETN`` and ``SETN``
+to the clock, for the rising edge only. The router times these checks like
+setup and hold, in a path group of its own, and buffers the reset net of each
+unit to meet them. The release path starts at the second flop of the reset
+synchronizer, crosses the die through the top's reset tree and ends at every
+flop's reset pin inside a unit. Its cycle is split three ways:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the release path
+     - Budget
+     - Constraint
+   * - synchronizer flop to its output pin
+     - 250 ps
+     - output delay of ``rst_no``: 2,250 ps max, -25 ps min
+   * - top's reset tree, between the units
+     - 1,000 ps
+     - counted in both delays
+   * - unit's own reset tree and the recovery time
+     - 1,250 ps
+     - input delay of ``rst_ni``: 1,250 ps max, 50 ps min
+
+The top's tree gets 40% of the cycle, the share that a data port leaves for
+the wires outside a unit, because it has to reach every unit from one flop.
+No layout holds that tree, so its 1,000 ps is a budget for the top, not a
+measured figure. The minimum delays are those of the data ports: a short
+branch next to the synchronizer on the input side and the far flop's removal
+time on the output.
+
+The assertion is not timed. Every flop clears as soon as the reset reaches
+it, whatever the clock does, and the reset stays low for many cycles, so
+every flop has settled long before the release. The constraints therefore cut
+the falling edge of a unit's ``rst_ni``. They cut both edges of the inputs
+that are asynchronous by design: ``rst_ni`` of the reset synchronizer,
+``d_i`` of the power-fail synchronizer, and ``rst_ni`` and ``power_fail_i``
+at the top. The reset synchronizer has no recovery or removal check of its
+own, and the layout check accepts that for this unit alone. For every other
+unit it fails on a missing or negative recovery or removal figure.
+
+``make pnr`` gave these figures with the reset release timed. Slack is in
+ps, cells are counted after layout, and the run time is the sum of the
+flow's steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Router DRC
+     - WC setup
+     - WC hold
+     - WC recovery
+     - WC removal
+     - BC setup
+     - BC hold
+     - BC recovery
+     - BC removal
+     - Run time
+   * - slice
+     - 596,855
+     - 0
+     - **-630**
+     - +2
+     - +253
+     - +297
+     - +429
+     - +17
+     - +791
+     - +123
+     - 66 min
+   * - mem
+     - 21,348
+     - 0
+     - +430
+     - +40
+     - +1,069
+     - +65
+     - +467
+     - +26
+     - +1,180
+     - +37
+     - 2.5 min
+   * - reset_sync
+     - 114
+     - 0
+     - +103
+     - +67
+     - untimed
+     - untimed
+     - +182
+     - +31
+     - untimed
+     - untimed
+     - 0.4 min
+   * - power_fail_sync
+     - 114
+     - 0
+     - +1,352
+     - +70
+     - +1,268
+     - +17
+     - +1,432
+     - +32
+     - +1,258
+     - +31
+     - 0.7 min
+
+The release meets at both corners in every unit laid out, the slice
+included, where its latest reset pins (the MSHR file's written flags) keep
+253 ps. The slice still misses setup at the slow corner on 12,431 endpoints.
+Its worst paths run from a request input into the write-back buffer's
+reservations and into S1's read-part and data registers, and from a response
+queue's read pointer to the read beat output.
+
 Protocol models
 ---------------
 
