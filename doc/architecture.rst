@@ -1704,6 +1704,42 @@ flow's steps.
      - +791
      - +123
      - 66 min
+   * - port
+     - 54,942
+     - 0
+     - +32
+     - +48
+     - +837
+     - +72
+     - +413
+     - +14
+     - +1,060
+     - +51
+     - 2.9 min
+   * - xbar
+     - 54,493
+     - 0
+     - +749
+     - +22
+     - +810
+     - +134
+     - +1,132
+     - +19
+     - +1,056
+     - +64
+     - 1.6 min
+   * - rsp (response return)
+     - 22,020
+     - 0
+     - +40
+     - +40
+     - +990
+     - +84
+     - +275
+     - +31
+     - +1,131
+     - +58
+     - 1.0 min
    * - mem
      - 21,348
      - 0
@@ -1716,6 +1752,18 @@ flow's steps.
      - +1,180
      - +37
      - 2.5 min
+   * - regs
+     - 44,387
+     - 0
+     - +624
+     - +74
+     - +732
+     - +131
+     - +1,086
+     - +36
+     - +1,009
+     - +70
+     - 2.2 min
    * - reset_sync
      - 114
      - 0
@@ -1741,9 +1789,9 @@ flow's steps.
      - +31
      - 0.7 min
 
-The release meets at both corners in every unit laid out, the slice
-included, where its latest reset pins (the MSHR file's written flags) keep
-253 ps. The slice still misses setup at the slow corner on 12,431 endpoints.
+Every net is routed in every unit. The release meets at both corners in
+every unit, the slice included, where its latest reset pins (the MSHR file's
+written flags) keep 253 ps. The slice still misses setup at the slow corner on 12,431 endpoints.
 Its worst paths run from a request input into the write-back buffer's
 reservations and into S1's read-part and data registers, and from a response
 queue's read pointer to the read beat output.
