@@ -25,7 +25,7 @@ SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 # Gate level: synthesis with the stages for the proof, the equivalence check, and
 # netlists simulated with the cell models' timing left out
 GATE_SYNTH := tools/gate_synth.sh
-GATE_EQCHECK := tools/eqcheck.sh
+GATE_EQUIV := tools/eqcheck.sh
 SIM_GATE := -nospecify
 # Stages of each unit's synthesis in the layout flow's results (SYNTH_GATESYN_STAGES)
 GATE_LAYOUT_STAGES := 1_2_stages
