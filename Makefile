@@ -435,8 +435,8 @@ GATE_SOURCES := rtl/common/hyd_pkg.sv rtl/common/hyd_secded_pkg.sv rtl/common/hy
 GATE_DEFINES := $(SIM_DEFINE)HYD_BUILD_REDUCED $(SIM_DEFINE)HYD_DUT=hyd_gate_top \
   $(SIM_DEFINE)HYD_GATE_NETLIST=$(GATE_TOP)
 
-.PHONY: gate gate-start gate-synth gate-test gate-xreset gate-eqcheck gate-eqcheck-routed gate-units
-.PHONY: gate-check-test gate-check-xreset gate-check-eqcheck gate-check-eqcheck-routed
+.PHONY: gate gate-start gate-synth gate-test gate-xreset gate-equiv gate-equiv-routed gate-units
+.PHONY: gate-check-test gate-check-xreset gate-check-equiv gate-check-equiv-routed
 
 gate-start:
 	@rm -rf $(OUT)/results/gate
@@ -463,16 +463,16 @@ gate-check-xreset: gate-start $(GATE_NETLIST)
 	  $(SIM_DEFINE)HYD_GATE_NETLIST=$(GATE_TOP) $(SIM_TOP) hyd_gate_xreset_tb $(SIM_SEED) 1 && \
 	  grep -q '^PASS gate_xreset' $(OUT)/log/gate/xreset.log)
 
-gate-check-eqcheck: gate-start $(GATE_NETLIST)
-	$(call check,gate,eqcheck,$(call flist,$(GATE_BUILD)) && $(GATE_EQCHECK) $(GATE_TOP) \
-	  $(OUT)/flist/$(GATE_BUILD).f $(GATE_NETLIST) $(GATE_STAGES) $(GATE_OUT)/eqcheck)
+gate-check-equiv: gate-start $(GATE_NETLIST)
+	$(call check,gate,equiv,$(call flist,$(GATE_BUILD)) && $(GATE_EQUIV) $(GATE_TOP) \
+	  $(OUT)/flist/$(GATE_BUILD).f $(GATE_NETLIST) $(GATE_STAGES) $(GATE_OUT)/equiv)
 
 # A missing routed netlist fails the check
-gate-check-eqcheck-routed: gate-start
-	$(call check,gate,eqcheck-routed,[ -n "$(GATE_ROUTED)" ] && [ -f "$(GATE_ROUTED)" ] || \
+gate-check-equiv-routed: gate-start
+	$(call check,gate,equiv-routed,[ -n "$(GATE_ROUTED)" ] && [ -f "$(GATE_ROUTED)" ] || \
 	  { echo "no routed netlist: set GATE_ROUTED"; exit 1; }; $(call flist,$(GATE_BUILD)) && \
-	  $(GATE_EQCHECK) $(GATE_ROUTED_TOP) $(OUT)/flist/$(GATE_BUILD).f $(GATE_ROUTED) $(GATE_ROUTED_STAGES) \
-	  $(GATE_OUT)/eqcheck-routed $(GATE_ROUTED_PARAMETERS))
+	  $(GATE_EQUIV) $(GATE_ROUTED_TOP) $(OUT)/flist/$(GATE_BUILD).f $(GATE_ROUTED) $(GATE_ROUTED_STAGES) \
+	  $(GATE_OUT)/equiv-routed $(GATE_ROUTED_PARAMETERS))
 
 # Unit layouts
 # GATE_LAYOUT names the layout flow's results folder, with a folder for each unit.
@@ -489,18 +489,18 @@ GATE_LAYOUT_UNITS = $(notdir $(patsubst %/,%,$(dir $(wildcard $(GATE_LAYOUT)/*/$
 gate-check-unit-%: gate-start
 	$(call check,gate,unit-$*,netlist=$(GATE_LAYOUT)/$*/$(GATE_UNIT_NETLIST); \
 	  top=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$netlist | head -n 1) && [ -n "$$top" ] && \
-	  $(call flist,$(GATE_BUILD)) && $(GATE_EQCHECK) $$top $(OUT)/flist/$(GATE_BUILD).f $$netlist \
+	  $(call flist,$(GATE_BUILD)) && $(GATE_EQUIV) $$top $(OUT)/flist/$(GATE_BUILD).f $$netlist \
 	  $(GATE_LAYOUT)/$*/$(GATE_LAYOUT_STAGES) $(GATE_OUT)/unit/$* \
 	  $(if $(filter $(GATE_SYNCHRONIZERS),$*),,Cfg=hyd_pkg::HydReducedCfg))
 
 # Each target ends in the group's summary, which fails if a check failed
-gate-test gate-xreset gate-eqcheck gate-eqcheck-routed: gate-%: gate-check-%
+gate-test gate-xreset gate-equiv gate-equiv-routed: gate-%: gate-check-%
 	$(call summary,gate)
 
 gate-units: $(addprefix gate-check-unit-,$(GATE_LAYOUT_UNITS))
 	$(call summary,gate)
 
-gate: gate-check-test gate-check-xreset gate-check-eqcheck $(if $(GATE_ROUTED),gate-check-eqcheck-routed)
+gate: gate-check-test gate-check-xreset gate-check-equiv $(if $(GATE_ROUTED),gate-check-equiv-routed)
 	$(call summary,gate)
 
 # Place and route, outside CI
