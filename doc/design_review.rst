@@ -709,3 +709,48 @@ fixes below. The first row is the original failure.
        ``flush_walker_claim`` now names the case where a fill pass took the
        previous entry.
      - ``flush_walker_claim``, ``wbb_entry_held``
+
+Release checks
+--------------
+
+Before release the specification was read rule by rule against the test
+list, and the rules that had no gating top-level test got one (the test
+plan's "Rules added for release" and "Stress" sections). These findings came
+out of that work. The first changes a rule of the specification, and it was
+made without a separate review, because it concerns only the test feature
+ERR_INJECT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 10 27 15
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - RC-1
+     - ERR_INJECT armed for slice 0, then a write of word 3 only of a
+       resident line. The specification corrupted word 0 of the line
+       written, which a write that leaves word 0 alone cannot do. The
+       injection was used up, the line read OKAY and nothing was logged.
+     - minor
+     - An injection now goes into the lowest word that the write stores,
+       which is word 0 for a whole line, and the specification says so.
+     - ``gaps_inject_partial``, ``gaps_inject_traffic``, ``err_double_bit``
+   * - RC-2
+     - A test listed as known was reported as known whatever it failed on,
+       so a data error in ``load_80`` or ``dr06_small_caps`` would have
+       gone unnoticed behind the hit-wait figure.
+     - minor
+     - The testbench reports a figure beyond its target apart from
+       errors, and a known result line gives both counts and any
+       assertion failure.
+     - every known run
+   * - RC-3
+     - The memory model failed every run in which a memory port held RREADY
+       or BREADY low, although the specification lets a port do so while
+       its error queue is full, so that case could not be tested.
+     - minor
+     - The model allows it for 16 cycles after an error response.
+     - ``gaps_mem_error_queue``
