@@ -50,8 +50,11 @@ A test is chosen with ``+TEST=name`` and runs on fixed seeds through
 ``make test BUILD=array`` or ``make test BUILD=edge SEED=n``. Every test runs
 in both builds unless the tables say otherwise. A cycle watchdog fails a test
 that hangs. Tests print each figure they measure as a line
-``MEASURE name value unit``. The test list marks each test as gating or as a
-known failure with its reason.
+``MEASURE name value unit``, and a figure beyond its target as a ``MISS``
+line, which fails the test as an error does. The test list marks each test
+as gating or as a known failure with its reason. A known run is reported with
+its count of errors and of target misses and with any assertion failure, so
+a known test that fails on anything but its figure shows it.
 
 Invariants
 ----------
