@@ -282,7 +282,8 @@ synth: $(foreach b,$(BUILDS),synth-$(b))
 # with line, branch and user coverage, and runs every test of the test list and
 # every Verilator run of dv/unit/runs.txt. The RAMs are plain arrays here, which
 # keeps the builds short, and SYNTHESIS is defined so that assertion code does not
-# count as RTL. The figures are Verilator's own line and branch summaries over the
+# count as RTL. HYD_HAND_DRAW draws random bursts step by step under the same rules
+# as the constraints, because Verilator sends every randomize() call to a solver. The figures are Verilator's own line and branch summaries over the
 # rtl/ points of the top-level runs of both builds. The test plan's cover points
 # are cover properties and coverpoints of the same name, and one is met when every
 # bin of it was hit in some run.
@@ -293,7 +294,8 @@ COV_PLAN := doc/testplan.rst
 # Cover points that no test reaches yet, one a line with its reason; a listed
 # point that is missed is reported and not counted, like a known test
 COV_KNOWN := dv/tests/cover_known.txt
-COV_FLAGS := lint/coverage.vlt --coverage-line --coverage-user +define+SYNTHESIS +define+HYD_BEHAVIORAL_RAM
+COV_FLAGS := lint/coverage.vlt --coverage-line --coverage-user +define+SYNTHESIS +define+HYD_BEHAVIORAL_RAM \
+  +define+HYD_HAND_DRAW
 COV_RUNS := $(foreach b,$(BUILDS),$(addprefix $(b).,$(call test_runs,$(b))))
 
 coverage-start:

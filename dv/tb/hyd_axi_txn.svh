@@ -222,6 +222,9 @@ class hyd_axi_txn;
     write = is_write;
     knobs = k;
 
+`ifdef HYD_HAND_DRAW
+    draw_by_hand(base, span, k);
+`else
     // Only the window and the ID count go inline. Verilator draws every value
     // of an inline dist alike, and there it shifts by the old value of size.
     if (!randomize() with {
@@ -231,7 +234,63 @@ class hyd_axi_txn;
         }) begin
       tb_error($sformatf("no legal burst at %010h span %0d: %s", base, span, describe()));
     end
+`endif
   endfunction
+
+`ifdef HYD_HAND_DRAW
+  // The same rules as the constraints, drawn step by step. The coverage build
+  // uses this, because its simulator hands every randomize() call to an
+  // external solver, which made the coverage runs several times slower.
+  function void draw_by_hand(addr_t base, longint unsigned span, hyd_burst_knobs_t k);
+    int unsigned pick;
+    int unsigned total_weight;
+    longint unsigned nbytes;
+    longint unsigned max_bytes;
+    longint unsigned max_beats;
+    addr_t page_end;
+    id = ReqIdWidth'($urandom_range(k.id_count - 1, 0));
+    total_weight = k.burst_kind_weight[0] + k.burst_kind_weight[1] + k.burst_kind_weight[2];
+    pick = $urandom_range(total_weight - 1, 0);
+    if (pick < k.burst_kind_weight[0]) burst = BurstFixed;
+    else if (pick < k.burst_kind_weight[0] + k.burst_kind_weight[1]) burst = BurstIncr;
+    else burst = BurstWrap;
+    size = chance(k.narrow_percent) ? 3'($urandom_range(4, 0)) : 3'd5;
+    nbytes = 1 << size;
+    addr = base + addr_t'($urandom_range(32'(span - 1), 0));
+    max_bytes = 64 * k.max_lines;
+    case (burst)
+      BurstWrap: begin
+        len = 8'((1 << $urandom_range(4, 1)) - 1);
+        while ((longint'(len) + 1) * nbytes > max_bytes && len > 1) len = 8'((len + 1) / 2 - 1);
+        addr = addr & ~addr_t'(nbytes - 1);
+      end
+      BurstFixed: begin
+        len = 8'($urandom_range(3, 0));
+        if (!chance(k.unaligned_percent)) addr = addr & ~addr_t'(nbytes - 1);
+      end
+      default: begin
+        if (!chance(k.unaligned_percent)) addr = addr & ~addr_t'(nbytes - 1);
+        max_beats = max_bytes / nbytes;
+        if (max_beats > 256) max_beats = 256;
+        if (size == 5 && chance(50)) begin
+          addr = addr & ~addr_t'(63);
+          len  = 8'(2 * $urandom_range(k.max_lines, 1) - 1);
+        end else begin
+          len = 8'($urandom_range(32'(max_beats - 1), 0));
+        end
+        page_end = (addr | addr_t'(12'hfff));
+        while (len > 0 && beat_addr(len) > page_end) len--;
+      end
+    endcase
+    lock = chance(k.lock_percent);
+    cache = 4'($urandom);
+    prot = 3'($urandom);
+    qos = 4'($urandom);
+    region = 4'($urandom);
+    user = chance(k.user_percent) ? ReqUserWidth'($urandom) : '0;
+    if (write) fill_write_data(k.full_strobe_percent);
+  endfunction
+`endif
 
   // Data and strobes of every beat, strobes inside the lanes
   function void fill_write_data(int unsigned full_strobe_percent);
