@@ -38,13 +38,15 @@ draw is given an address window (hot lines, one conflict set or a cold page)
 and the number of IDs in ``randomize() with``. The weights sit in a class
 constraint, because Verilator draws every value of an inline ``dist`` alike.
 Write data and strobes are filled in ``post_randomize()``, so the solver never
-sees the payload. A failed ``randomize()`` is a test error. Verilator calls Z3
-to solve the constraints, so ``make coverage`` needs ``z3`` on the path. Each
-draw there costs about 40 ms of solver time, far more than the simulation of
-the burst. On the array testbench that ``make coverage`` builds,
-``random_traffic`` (seed 1, about 3,000 draws) took 24 s of simulation and
-118 s of solver time, where it took 22 s in all before the draws used
-``randomize()``.
+sees the payload. A failed ``randomize()`` is a test error.
+
+Verilator hands every ``randomize()`` call to an external solver, at about
+40 ms a draw. On the array testbench ``random_traffic`` (seed 1, about 3,000
+draws) took 24 s of simulation and 118 s of solver time, and
+``stress_maint_chain`` ran past the 900 s limit. The coverage build therefore
+defines ``HYD_HAND_DRAW``, and there the transaction draws the same fields step
+by step under the same rules. Line and branch coverage thus comes from bursts
+of the same shape and weights, drawn by other code than in the simulator runs.
 
 A test is chosen with ``+TEST=name`` and runs on fixed seeds through
 ``make test BUILD=array`` or ``make test BUILD=edge SEED=n``. Every test runs
