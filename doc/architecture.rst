@@ -1288,9 +1288,9 @@ The table sums the cells and flops of each kind of unit over its instances,
 as ``make synth`` measured them (``units.txt`` in the synthesis folder of each
 build). Flops come from the flat netlist behind the timing figures. The flat
 netlist does not name its logic cells by unit, so the cells come from a second
-synthesis of the same RTL that keeps every module apart. That build has 1.2%
-fewer cells than the flat one in the array build (1,883,038 against 1,905,790)
-and 1.7% fewer in the edge build (898,882 against 914,322). A bank counts its
+synthesis of the same RTL that keeps every module apart. That build has 0.8%
+fewer cells than the flat one in the array build (1,890,384 against 1,906,501)
+and 2.1% fewer in the edge build (893,032 against 912,202). A bank counts its
 issue stage, request buffers, wait queue and the tag and data pipelines with
 their RAMs. The top level holds the reset synchronizers and the logic that
 the kept build leaves between the units.
@@ -1306,78 +1306,78 @@ the kept build leaves between the units.
      - Flops, edge
    * - requester port
      - 4 / 3
-     - 294,957
-     - 67,123
-     - 215,292
-     - 49,305
+     - 294,938
+     - 67,128
+     - 213,793
+     - 49,304
    * - request crossbar
      - 1 / 1
-     - 9,114
+     - 10,179
      - 3,504
-     - 5,742
+     - 6,203
      - 2,178
    * - response return
      - 1 / 1
-     - 6,531
+     - 4,291
      - 1,320
-     - 2,104
+     - 1,912
      - 894
    * - slice: bank
      - 8 / 4
-     - 623,171
-     - 129,931
-     - 233,610
-     - 51,643
+     - 615,269
+     - 130,246
+     - 232,332
+     - 51,738
    * - slice: MSHR file
      - 4 / 2
-     - 227,776
-     - 39,020
-     - 115,196
+     - 228,540
+     - 39,024
+     - 114,696
      - 19,508
    * - slice: write-back buffer
      - 4 / 2
-     - 32,548
-     - 8,211
-     - 16,544
-     - 4,106
+     - 32,716
+     - 8,240
+     - 17,057
+     - 4,118
    * - slice: response queues
      - 4 / 2
-     - 291,924
-     - 87,120
-     - 118,632
-     - 32,670
+     - 311,356
+     - 87,184
+     - 117,488
+     - 32,694
    * - slice: other units (walkers, maintenance, counters, events)
      - 4 / 2
-     - 245,453
-     - 21,894
-     - 121,947
+     - 243,962
+     - 21,895
+     - 120,434
      - 11,085
    * - memory port
      - 4 / 1
-     - 100,450
-     - 25,075
-     - 34,636
-     - 8,312
+     - 100,368
+     - 25,038
+     - 34,837
+     - 8,311
    * - registers
      - 1 / 1
-     - 22,597
-     - 5,300
-     - 20,273
+     - 22,756
+     - 5,296
+     - 20,240
      - 4,912
    * - top level
      - 1 / 1
-     - 28,517
+     - 26,009
      - 5
-     - 14,906
+     - 14,040
      - 5
    * - all
      -
-     - 1,883,038
-     - 388,503
-     - 898,882
-     - 184,618
+     - 1,890,384
+     - 388,880
+     - 893,032
+     - 184,747
 
-The response queues hold 23% of the flops of the array build, which is 87,120
+The response queues hold 22% of the flops of the array build, which is 87,184
 flops in 80 queues of at most 2,144 bits each. ``units.txt`` also lists each
 instance and its worst setup slack, by ideal clocks before repair, counted in
 the unit where the path ends.
@@ -1611,24 +1611,30 @@ synthesis that ``make synth-array`` and ``make synth-edge`` run first.
      - Flops
      - Latest path
    * - array
-     - -25 ps
-     - 1,905,790
-     - 388,503
+     - 85 ps
+     - 1,906,501
+     - 388,880
      - stash count of a partition to a bank's S2 line-state register
    * - edge
-     - 82 ps
-     - 914,322
-     - 184,618
-     - read splitter of a requester port to its reorder buffer's free entry
+     - 92 ps
+     - 912,202
+     - 184,747
+     - response return's R beat register to a requester port's reorder buffer
 
 Before the CAMs moved to S1 the array build missed by 251 ps. Its latest path
 ran from the maintenance controller through the issue choice into the S0
 MSHR CAM. With the MSHR reservations in the issue stage it missed by 141 ps,
 and its worst path before repair ran from the set hazard through the issue
-choice into the tag RAM enable. The array build still misses, now on the
-partition counters' stash grant into S2, which the issue stage does not
-reach. Three other forms of the issue change, with the same logic on the
-way to the tag RAM enable, missed by 69 to 115 ps on that path.
+choice into the tag RAM enable. After the issue-stage change it missed by 25 ps
+on the partition counters' stash grant into S2, which the issue stage does
+not reach. Three other forms of the issue change, with the same logic on the
+way to the tag RAM enable, had missed by 69 to 115 ps on that path. The
+response queue head registers, the one-hot S0 fields and the CAM copy of the
+S1 line below shortened the paths around it, and the array build now meets
+the clock with 85 ps to spare, its latest path still the stash grant into
+S2. Registering the partition counters' room for one and two more lines was
+tried as well and made the array build miss by 111 ps, on the partition
+configuration into the same grant, so it was not kept.
 
 The slice is laid out on its own at ``HydReducedCfg`` by ``make pnr
 PNR_UNITS=slice``, whose synthesis step gives an estimate of the layout at
@@ -1653,11 +1659,11 @@ registers, the one-hot S0 fields and the CAM copy of the S1 line.
        data array write data (+65 ps), response queue head to the R beat
        output (+112 ps)
 
-The estimate leaves out the routed wires, so it does not show that the slice
-meets the slow corner. ``make pnr PNR_UNITS=slice`` has not finished on this
-RTL. The remaining latest paths are the issue choice of a request that arrives
-in the same cycle, which has the 1.5 ns left after the input budget, the S1
-outcome into the MSHR file, and S2 into the data array.
+The estimate leaves out the routed wires. The layout of the slice on this
+RTL misses the slow corner by 75 ps instead of 630, and every failing path
+starts at the request input: a request that issues in its arrival cycle has
+the 1.5 ns left after the input budget to reach a bank's state and tag RAM
+read registers and the issue stage's age matrix.
 
 Bank boundary
 ~~~~~~~~~~~~~
@@ -1785,9 +1791,9 @@ at the top. The reset synchronizer has no recovery or removal check of its
 own, and the layout check accepts that for this unit alone. For every other
 unit it fails on a missing or negative recovery or removal figure.
 
-``make pnr`` gave these figures with the reset release timed. Slack is in
-ps, cells are counted after layout, and the run time is the sum of the
-flow's steps.
+One ``make pnr`` gave these figures with the reset release timed, on the
+commit that merged the reset timing. Slack is in ps, cells
+are counted after layout, and the run time is the sum of the flow's steps.
 
 .. list-table::
    :header-rows: 1
@@ -1805,17 +1811,17 @@ flow's steps.
      - BC removal
      - Run time
    * - slice
-     - 596,855
+     - 632,374
      - 0
-     - **-630**
-     - +2
-     - +253
-     - +297
-     - +429
-     - +17
-     - +791
-     - +123
-     - 66 min
+     - **-75**
+     - +15
+     - +507
+     - +148
+     - +728
+     - +22
+     - +920
+     - +71
+     - 58 min
    * - port
      - 54,942
      - 0
@@ -1827,7 +1833,7 @@ flow's steps.
      - +14
      - +1,060
      - +51
-     - 2.9 min
+     - 3.4 min
    * - xbar
      - 54,493
      - 0
@@ -1839,7 +1845,7 @@ flow's steps.
      - +19
      - +1,056
      - +64
-     - 1.6 min
+     - 3.0 min
    * - rsp (response return)
      - 22,020
      - 0
@@ -1851,7 +1857,7 @@ flow's steps.
      - +31
      - +1,131
      - +58
-     - 1.0 min
+     - 4.4 min
    * - mem
      - 21,348
      - 0
@@ -1863,7 +1869,7 @@ flow's steps.
      - +26
      - +1,180
      - +37
-     - 2.5 min
+     - 3.6 min
    * - regs
      - 44,387
      - 0
@@ -1875,7 +1881,7 @@ flow's steps.
      - +36
      - +1,009
      - +70
-     - 2.2 min
+     - 4.7 min
    * - reset_sync
      - 114
      - 0
@@ -1887,7 +1893,7 @@ flow's steps.
      - +31
      - untimed
      - untimed
-     - 0.4 min
+     - 0.3 min
    * - power_fail_sync
      - 114
      - 0
@@ -1899,11 +1905,11 @@ flow's steps.
      - +32
      - +1,258
      - +31
-     - 0.7 min
-
+     - 0.4 min
 Every net is routed in every unit. The release meets at both corners in
-every unit, the slice included, where its latest reset pins (the MSHR file's
-written flags) keep 253 ps. The slice still misses setup at the slow corner on 12,431 endpoints.
+every unit, the slice included, where its latest reset pins keep 507 ps at
+the slow corner. The slice still misses setup at the slow corner on 324
+endpoints, so ``make pnr`` fails.
 Its worst paths run from a request input into the write-back buffer's
 reservations and into S1's read-part and data registers, and from a response
 queue's read pointer to the read beat output.
