@@ -141,7 +141,7 @@ if [ $(7) -eq 0 ] && grep -q "^PASS $(3)\b" $(6) && ! grep -q '^FAIL' $(6); then
 elif [ $(7) -eq 124 ]; then result="time-out after $(TEST_TIMEOUT) s"; \
 else result="$$( { grep -m 1 '^FAIL' $(6) || grep -m 1 -E 'ERROR|Error' $(6); } | cut -c 1-160)"; \
   result="$${result:-exit $(7)}"; \
-  other=$$(grep -E 'Assertion failed|%Error' $(6) | grep -v -E 'hyd_env\.(finish|fail_now)' | head -n 1 | cut -c 1-120); \
+  other=$$(grep -E 'Assertion failed|%Error' $(6) | grep -v -E 'hyd_env\.(finish|fail_now)|hyd_env\.svh:[0-9]+: Verilog \$$stop' | head -n 1 | cut -c 1-120); \
   [ -z "$$other" ] || result="$$result; also $$other"; fi; \
 file=$(OUT)/results/$(1)/$(if $(filter $(TEST_GROUP),$(1)),,$(2).)$(3).$(4); \
 if [ "$(5)" = known ]; then \
