@@ -82,17 +82,28 @@ root and writes to `build/`.
 | `make model` | the two Murphi models (outside CI) |
 | `make synth` | full-size synthesis of both builds at the slow corner, with a table of cells, flops and slack per unit (`units.txt`) |
 | `make pnr` | layout of the reduced configuration unit by unit, and the check of the flow's reports (outside CI) |
-| `make gate` | the reduced top's synthesized netlist: one top-level test, reset from X, equivalence with the RTL (outside CI); `make gate-units` proves the layout's netlists unit by unit |
+| `make gate` | the reduced top's synthesized netlist: one top-level test, reset from X, equivalence with the RTL (outside CI); `make gate-test` and `make gate-xreset` run the first two alone, and `make gate-units` proves the layout's netlists unit by unit |
 
 `.ci/run` runs lint, test (both builds), elab, formal, coverage and the enabled
 mutants, and ends with a line `N passed, N failed`. The unit testbenches run
 from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 
+## Release
+
+There is no release. Release 1.0 needs `make pnr` to pass, and after two rounds
+of changes to its RTL the slice still misses the slow corner by 75 ps (below), so
+no release tag was made. Every feature of the specification is built and tested
+at the top level (two rules only in part, listed under known issues), no test
+shows data corruption or a hang, and every other target of the requirements is
+met or listed under known issues.
+
 ## Measured results
 
 Each figure comes from the make target in the last column (for tests, the test's
-`MEASURE` lines), on the RTL of the commit that last changed this table unless
-the row says otherwise.
+`MEASURE` lines). The RTL of this README is that of commit b884b12, and every
+figure was measured on that RTL. The later commits change how the coverage build draws
+its bursts, the documents, the test list's reasons, the reporting of known runs
+and the gate-level target names.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
@@ -105,12 +116,14 @@ the row says otherwise.
 | completion-queue reads that hit, 24 queues of 256 entries, 60% background load | at least 99.5% of 50,000 | 100% of 50,000 | `cq_hit_rate`, `make cq-hit-rate` |
 | FLUSH_ALL to last B, 2,048 dirty lines per slice, 60-cycle memory | at most 4,400 cycles | 4,169 spread over all sets, 4,169 packed into eight colors | `flush_target`, `dr14_flush_packed`, `make test` |
 | power-fail flush under continuing write misses | ends | 4,392 cycles | `sr2_power_fail_under_writes`, `make test` |
+| FLUSH_ALL at a dirty cap while every port writes to it, D dirty lines per slice | 4 x D + 1,000 array, 8 x D + 1,000 edge | 374 cycles array (D = 64), 2,939 edge (D = 512) | `dr07_flush_at_cap`, `make test` |
+| fill reads of each edge slice during FLUSH_ALL and CLEAN under reads from every port | reads go on | 1,084 to 1,114 per slice in each walk (7,326 to 7,584 cycles) | `edge_shared_port`, `edge_shared_port_clean`, `make test` |
 | read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,216 array, 2,507 edge | `hr2_mshr_reservation`, `make test` |
-| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | misses by 25 ps, 1,905,790 cells, 388,503 flops | `make synth` |
-| edge build, same | 2.5 ns met | met with 82 ps to spare, 914,322 cells, 184,618 flops | `make synth` |
-| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.9% of 1,613 line points, 98.4% of 2,562 branches | `make coverage` |
-| test plan cover points met | every one | 61 of 61 | `make coverage` |
-| mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
+| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | met with 85 ps to spare, 1,906,501 cells, 388,880 flops | `make synth` |
+| edge build, same | 2.5 ns met | met with 92 ps to spare, 912,202 cells, 184,747 flops | `make synth` |
+| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.2% of 1,649 line points, 98.7% of 2,572 branches | `make coverage` |
+| test plan cover points met | every one | 62 of 62 | `make coverage` |
+| mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
 
 The synthesis figures are the tool's estimate after buffering. `make synth` also
 writes `units.txt` for each build, with the cells (from a second run that keeps
@@ -120,26 +133,30 @@ and only ranks the units. The array build's units, from `make synth`:
 
 | unit (instances) | cells | flops | macros | worst slack before repair |
 |---|---|---|---|---|
-| requester port (4) | 294,957 | 67,123 | 16 | -582 ps |
-| request crossbar (1) | 9,114 | 3,504 | 0 | 508 ps |
-| response return (1) | 6,531 | 1,320 | 0 | -156 ps |
-| slice bank (8) | 623,171 | 129,931 | 896 | -1,411 ps |
-| slice MSHR file (4) | 227,776 | 39,020 | 144 | -883 ps |
-| slice response queues (4) | 291,924 | 87,120 | 0 | -175 ps |
-| slice write-back buffer (4) | 32,548 | 8,211 | 104 | -453 ps |
-| rest of the slices (4) | 245,453 | 21,894 | 0 | -652 ps |
-| memory port (4) | 100,450 | 25,075 | 0 | 250 ps |
-| registers (1) | 22,597 | 5,300 | 0 | 51 ps |
-| top (1) | 28,517 | 5 | 0 | 838 ps |
-| all | 1,883,038 | 388,503 | 1,160 | -1,411 ps |
+| requester port (4) | 294,938 | 67,128 | 16 | -463 ps |
+| request crossbar (1) | 10,179 | 3,504 | 0 | 494 ps |
+| response return (1) | 4,291 | 1,320 | 0 | 305 ps |
+| slice bank (8) | 615,269 | 130,246 | 896 | -1,488 ps |
+| slice MSHR file (4) | 228,540 | 39,024 | 144 | -1,065 ps |
+| slice response queues (4) | 311,356 | 87,184 | 0 | -131 ps |
+| slice write-back buffer (4) | 32,716 | 8,240 | 104 | -142 ps |
+| rest of the slices (4) | 243,962 | 21,895 | 0 | -569 ps |
+| memory port (4) | 100,368 | 25,038 | 0 | 241 ps |
+| registers (1) | 22,756 | 5,296 | 0 | 31 ps |
+| top (1) | 26,009 | 5 | 0 | 835 ps |
+| all | 1,890,384 | 388,880 | 1,160 | -1,488 ps |
 
-With the unit testbenches added, coverage is 98.7% of lines and 98.4% of
-branches. `.ci/run` in a clean clone took 46 minutes and passed lint, test (212
-array and 103 edge runs, known ones included), elab, formal (18) and mutants (30).
-Its coverage step failed on 18 names that it read from the test plan's release
-audit table as cover points. That parsing was fixed, and `make coverage` alone
-then passed in a clean clone (318 passed, 61 of 61 cover points met). `make
-synth` took about 30 minutes for the array build and 15 for the edge build.
+`.ci/run` in a clean clone of b884b12 passed lint (4 checks), test (226 array
+runs with the unit testbenches and 120 edge runs, `load_80` and `dr06_small_caps`
+known on both builds), elab (2) and formal (18). Its coverage step met 99.4% of
+1,649 line points, 98.8% of 2,572 branches and 62 of 62 cover points, but one run
+failed: `stress_maint_chain` on the array build ran past the 900 s limit,
+because that build then sent every `randomize()` call to a solver. The run was
+stopped in its mutants step to free the machine's disk. The coverage build now
+draws its bursts step by step under the same rules (`HYD_HAND_DRAW`, see
+`doc/testplan.rst`), and `make coverage` and `make mutants`, each alone in a
+clean clone of 11a47e6, gave the coverage and mutant rows above. The full
+`.ci/run` was not repeated after that change.
 
 ## Layout and gate level
 
@@ -150,79 +167,93 @@ reorder entries keep their width at any set count. `make pnr` therefore lays it
 out unit by unit, each unit as its own top (`HYD_UNIT` in `syn/config.mk`) with
 the one `syn/hyd.sdc` at 400 MHz, and `syn/check_layout.py` fails on a missing
 report, an unrouted net, a router DRC violation or negative slack at the slow
-(WC) or fast (BC) corner. The figures below were measured by `make pnr` on the
-RTL from before the latest changes to the slice (bank boundary, reservations),
-the port (ARREADY), the crossbar (per-slice copies) and the register block (APB
-start). Only the memory port and the response return are unchanged since.
+(WC) or fast (BC) corner. The reset and power-fail synchronizers are units of
+their own. Reset release is timed: every unit's `rst_ni` has a budget for the
+synchronizer flop and the top's reset tree, and the recovery and removal checks
+at the flops' reset pins are met. The figures below come from one `make pnr` on
+b884b12 (slack in ps, every net routed).
 
-| unit | cells after layout | router DRC | WC setup | WC hold | BC setup | BC hold | run time |
-|---|---|---|---|---|---|---|---|
-| port | 56,693 | 0 | +75 ps | +73 ps | +414 ps | +30 ps | 15 min |
-| xbar | 48,828 | 0 | +837 ps | +25 ps | +1,182 ps | +18 ps | 6 min |
-| rsp (response return) | 22,154 | 0 | +39 ps | +43 ps | +274 ps | +30 ps | 5 min |
-| slice | 632,984 | 0 | **-637 ps** | +22 ps | +442 ps | +21 ps | 53 min |
-| mem | 21,328 | 0 | +424 ps | +38 ps | +463 ps | +25 ps | 6 min |
-| regs | 44,657 | 0 | +604 ps | +71 ps | +1,063 ps | +32 ps | 10 min |
+| unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | run time |
+|---|---|---|---|---|---|---|---|---|---|
+| port | 54,942 | 0 | +32 | +48 | +837 / +72 | +413 | +14 | +1,060 / +51 | 3.4 min |
+| xbar | 54,493 | 0 | +749 | +22 | +810 / +134 | +1,132 | +19 | +1,056 / +64 | 3.0 min |
+| rsp (response return) | 22,020 | 0 | +40 | +40 | +990 / +84 | +275 | +31 | +1,131 / +58 | 4.4 min |
+| slice | 632,374 | 0 | **-75** | +15 | +507 / +148 | +728 | +22 | +920 / +71 | 57.6 min |
+| mem | 21,348 | 0 | +430 | +40 | +1,069 / +65 | +467 | +26 | +1,180 / +37 | 3.6 min |
+| regs | 44,387 | 0 | +624 | +74 | +732 / +131 | +1,086 | +36 | +1,009 / +70 | 4.7 min |
+| reset_sync | 114 | 0 | +103 | +67 | not timed (its input is the asynchronous reset) | +182 | +31 | not timed | 0.3 min |
+| power_fail_sync | 114 | 0 | +1,352 | +70 | +1,268 / +17 | +1,432 | +32 | +1,258 / +31 | 0.4 min |
 
-Every net of every unit is routed. `make pnr` fails, because the slice misses
-the slow corner.
+`make pnr` fails, because the slice misses setup at WC by 75 ps (324 failing
+endpoints, -6.7 ns in total). Every failing path starts at the slice's request
+input, which the crossbar drives from its registers, and ends in a bank's state
+or tag RAM read register or in the issue stage's age matrix, all in the cycle in
+which a request arrives. With the 40% of the period that every port leaves
+outside its unit, these paths have 1.5 ns. The slice missed by 630 ps on the RTL
+before this round's changes to its response queues, issue stage and S1 lookups.
 
-`make gate` takes the reduced top's synthesized netlist (same RTL as the layout
-above). `idle_hit_latency` passes on it (4,649 cycles, the same MEASURE lines as
-in RTL simulation), and started from X it leaves reset with all 76 control
-outputs known in each of the 2,000 cycles checked. The equivalence checker
-proved the synthesized netlists of all six units equal to their RTL, and the
-routed netlists of five (all but the slice). The proof of the whole reduced top
-gave no answer: it was killed for memory after about ten minutes at over 10 GB.
+`make gate` on b884b12 synthesizes the reduced top (1,779,047 cells, 401,429
+flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
+same `MEASURE` lines as in RTL simulation), and started from X the netlist leaves
+reset with all 76 control outputs known in each of the 2,000 cycles checked.
+`make gate-units` proved the routed netlists of all eight units, the slice
+included, equal to their RTL at the reduced configuration (the slice in 449 s).
+The proof of the whole reduced top was not run again, because it was killed for
+memory at over 10 GB before.
 
 ## Known issues
 
-There is no release yet. Each of these is open.
+Each of these is open.
 
+- `make pnr` fails: the slice misses setup at the slow corner by 75 ps
+  (324 endpoints), on paths from its request input, which arrive 1 ns into the
+  cycle under the 40% port budget, into the state and tag RAM read registers and
+  the issue age matrix of a bank. The next step is to keep a request's lookup
+  inputs per request-buffer entry, so that the arrival cycle drives less logic.
+  The crossbar drives these inputs from registers, so a budget split between
+  the two units would also meet the paths, but the constraints keep the one 40%
+  rule for every port. Every other unit, both corners, hold, recovery and
+  removal are met, and every net of every unit is routed with no DRC violation.
 - Hits wait longer than 40 cycles under 80% load (`load_80`, known in the test
   list): 56 cycles in the mixed phase and 93 in the miss-heavy phase on the array
   build (57 and 98 on edge), or 56 and 113 counted from ARVALID. In the mixed
   phase hits queue in the slice response queue and on R behind older lines,
   because every stage serves the oldest first. In the miss-heavy phase they wait
-  at issue behind fill passes and the reserved lookups of queued reads. The
-  pipelined MSHR reservations that made `hr2_mshr_reservation` and
-  `hr7_head_rotation` pass raised the miss-heavy figure, and holding ARREADY low
-  behind a full reorder buffer lowered it again. Starting reorder entries in
-  ready order was reviewed and not built, because the slice queues and the return
-  path would need the same order. `doc/architecture.rst` (Budgets, Load) and
-  `doc/design_review.rst` (Closure changes) give the details.
-- A FIXED burst of 256 beats is one line piece and holds R for 256 cycles, and
-  with dirty caps of 0, 1 and 3 hits wait up to 705 cycles (`dr06_small_caps`,
-  known), because its unpaced narrow bursts keep R about 97% busy. R interleaves
-  other IDs only at line-piece boundaries, and the load test paces by lines, not
-  beats.
+  at issue behind fill passes and the reserved lookups of queued reads. Starting
+  reorder entries in ready order was reviewed and not built, because the slice
+  queues and the return path would need the same order. `doc/architecture.rst`
+  (Budgets, Load) and `doc/design_review.rst` (Closure changes) give the details.
+- With dirty caps of 0, 1 and 3 and unpaced narrow bursts that keep each port's
+  R channel nearly always busy, hits wait several hundred cycles (536 array and
+  650 edge in `make test`, `dr06_small_caps`, known). R interleaves other IDs only at line-piece
+  boundaries, and this test is not paced like the 80% load of the bound.
 - The reservation loop still has two order faults found by review (CR-12 and
   CR-14 in `doc/design_review.rst`): an in-flight queue head's slot carries the
   old head's stamp, and a write miss in S1 can take an MSHR freed in that cycle
   ahead of a waiting read. Both only delay a waiter within the tested bounds.
-- The array build misses 400 MHz by 25 ps in the synthesis estimate (`make
-  synth`), on the path from a partition's stash count through the stash grant
-  into a bank's S2 line-state register (251 ps before this round, 141 ps after
-  the reservation change and before the last issue-stage change). Two paths
-  still cross between the banks of a slice in one cycle, the split of the last
-  free MSHR and the partition counters' grants for the last line of a dirty cap,
-  because registering them either refused merges (miss-heavy hit wait 122 on
-  edge) or changes the cap rule.
-- Layout: the slice misses 400 MHz at the slow corner by 637 ps (the request
-  arriving at issue into S1's MSHR match and read-part registers, the maintenance
-  state into the same registers, and the response queue's read pointer into the
-  read beat output), and its layout takes 53 minutes. The reset and power-fail
-  synchronizers of the top are not laid out, and reset release is not timed.
-  The layout and the gate-level checks were run on the RTL from before this
-  round's slice, port, crossbar and register changes.
-- Equivalence of the whole reduced top is undecided (killed for memory), the
-  routed slice netlist is not proved, and no gate-level run used the current
-  RTL. Several
-  RTL lines read past the end of an array (synthesis warns of them), so those
-  proofs treat the RTL's X there as any value.
+- Two paths still cross between the banks of a slice in one cycle, the split of
+  the last free MSHR and the partition counters' grants for the last line of a
+  dirty cap, because registering them either refused merges (miss-heavy hit wait
+  122 on edge) or changes the cap rule.
+- The top's own logic besides the synchronizers (the accept flop, the OR of the
+  slices' events and the idle AND) and the top's reset tree are not laid out.
+  The reset tree has a budget of 1,000 ps in the units' constraints, which no
+  layout measures.
+- The proof of the whole reduced top gave no answer (killed for memory), so
+  equivalence is proved unit by unit only. Several RTL lines read past the end
+  of an array (synthesis warns of them), so the proofs treat the RTL's X there
+  as any value.
 - The request buffer's write store is declared as one array of 9,216 bits per
   bank (2,304 per port), above the 4,096-bit rule for flops, and kept as flops
   because every port can write an entry in the same cycle.
+- Counter saturation is not reached at the top level: ERR_COUNT and the hit and
+  miss counters are 32 bits wide and any write clears them, so `gaps_counter_exact`
+  checks exact counts and only the register unit testbench reaches saturation. A
+  memory error cannot be placed in the same cycle as a slice error, so the log
+  order between the two has no test.
+- Line and branch coverage comes from the coverage build's step-by-step draw of
+  bursts, not from the constraint solver that the simulator runs use, because
+  the coverage build's simulator made every `randomize()` call a solver call.
 - The reorder buffer and MSHR proofs are bounded (9 and 11 cycles), and the MSHR
   proof holds the reservation input at zero.
 - The crossbar has no mutant row, because no draw has picked one of its lines.
