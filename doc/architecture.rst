@@ -1791,8 +1791,9 @@ at the top. The reset synchronizer has no recovery or removal check of its
 own, and the layout check accepts that for this unit alone. For every other
 unit it fails on a missing or negative recovery or removal figure.
 
-One ``make pnr`` gave these figures with the reset release timed, on the
-commit that merged the reset timing. Slack is in ps, cells
+``make pnr`` gave these figures with the reset release timed, on the commit
+that merged the reset timing, in two runs at the same time (the slice, and the
+other units). Slack is in ps, cells
 are counted after layout, and the run time is the sum of the flow's steps.
 
 .. list-table::

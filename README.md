@@ -170,8 +170,9 @@ report, an unrouted net, a router DRC violation or negative slack at the slow
 (WC) or fast (BC) corner. The reset and power-fail synchronizers are units of
 their own. Reset release is timed: every unit's `rst_ni` has a budget for the
 synchronizer flop and the top's reset tree, and the recovery and removal checks
-at the flops' reset pins are met. The figures below come from one `make pnr` on
-b884b12 (slack in ps, every net routed).
+at the flops' reset pins are met. The figures below come from `make pnr` on
+b884b12, run as two runs at the same time, one with `PNR_UNITS=slice` and one
+with the other units (slack in ps, every net routed).
 
 | unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | run time |
 |---|---|---|---|---|---|---|---|---|---|
