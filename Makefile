@@ -283,8 +283,9 @@ synth: $(foreach b,$(BUILDS),synth-$(b))
 # every Verilator run of dv/unit/runs.txt. The RAMs are plain arrays here, which
 # keeps the builds short, and SYNTHESIS is defined so that assertion code does not
 # count as RTL. HYD_HAND_DRAW draws random bursts step by step under the same rules
-# as the constraints, because Verilator sends every randomize() call to a solver. The figures are Verilator's own line and branch summaries over the
-# rtl/ points of the top-level runs of both builds. The test plan's cover points
+# as the constraints, because Verilator sends every randomize() call to a solver.
+# The figures are Verilator's own line and branch summaries over the rtl/ points
+# of the top-level runs of both builds. The test plan's cover points
 # are cover properties and coverpoints of the same name, and one is met when every
 # bin of it was hit in some run.
 COV_OUT := $(OUT)/coverage

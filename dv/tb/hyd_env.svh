@@ -287,13 +287,9 @@ class hyd_env;
     if (tb_errors == 0 && tb_misses == 0) begin
       $display("PASS %s", tb_test_name);
       $finish;
-    end else if (tb_errors == 0) begin
-      $display("FAIL %s 0 errors, %0d target misses, first: %s", tb_test_name, tb_misses,
-               tb_first_miss);
-      $fatal(1, "test %s failed", tb_test_name);
     end else begin
       $display("FAIL %s %0d errors, %0d target misses, first: %s", tb_test_name, tb_errors,
-               tb_misses, tb_first_error);
+               tb_misses, (tb_errors != 0) ? tb_first_error : tb_first_miss);
       $fatal(1, "test %s failed", tb_test_name);
     end
   endfunction
