@@ -338,6 +338,13 @@ package hyd_pkg;
     logic [DataWidth-1:0] data;
   } hyd_rd_beat_t;
 
+  // Slice to port read line, both beats in one transfer
+  typedef struct packed {
+    logic [RobIdxWidth-1:0] tag;
+    logic [BeatsPerLine-1:0] err;
+    logic [LineDataWidth-1:0] data;
+  } hyd_rd_line_t;
+
   // Slice to port write acknowledge
   typedef struct packed {
     logic [RobIdxWidth-1:0] tag;

@@ -18,6 +18,20 @@ package hyd_slice_pkg;
   localparam int unsigned SetIdxWidth = 10;
   localparam int unsigned AgeLimit = 16;
 
+  // Each bank's tag RAM and data array are split by the set bit above the bank bit
+  localparam int unsigned SubBanks = 2;
+
+  // Array reservation patterns, fixed at issue from the operation's kind
+  typedef enum logic [2:0] {
+    ResvLookup  = 3'd0,
+    ResvPartial = 3'd1,
+    ResvFill    = 3'd2,
+    ResvWalk    = 3'd3,
+    ResvInit    = 3'd4
+  } hyd_resv_e;
+
+  localparam int unsigned NumResvKinds = 5;
+
   typedef enum logic [2:0] {
     OpNone  = 3'd0,
     OpRead  = 3'd1,
@@ -193,6 +207,11 @@ package hyd_slice_pkg;
     logic [AgeWidth-1:0] age;
     logic crit_beat;
   } hyd_stage_t;
+
+  // Sub-bank of a hashed line address within its bank
+  function automatic logic sub_bank(hyd_cfg_t cfg, logic [LineAddrWidth-1:0] line);
+    return line[$clog2(cfg.NumSlices)+1];
+  endfunction
 
   function automatic logic way_state_parity(hyd_way_state_t state);
     return ^{state.valid, state.dirty, state.stash, state.owner, state.rrpv};
