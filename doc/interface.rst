@@ -234,16 +234,34 @@ R beats follow these ordering rules:
 
 - Bursts with the same ARID return in AR order, across slices, and their
   line pieces of one line take their places in slice order in AR order.
-- Bursts with different ARIDs may return in any order.
-- Beats of different ARIDs may interleave between two line pieces of a
-  burst. The beats of one line piece are never split by another burst.
+- Bursts with different ARIDs may return in any order, and their beats may
+  interleave at line-piece boundaries. The beats of one line piece are never
+  split by another burst.
 - RLAST marks the last beat of each burst.
+
+Different ARIDs take turns on R. The line pieces of one ARID form a chain in
+AR order, and a piece is ready once its line has arrived from the slice and
+the pieces ahead of it in its chain have been sent. At each piece boundary a
+chain that has just sent a piece waits until every other chain with a ready
+piece has sent one, and the chain's next piece keeps that place in the turn
+rather than starting a new one. While a ready piece waits, no other ARID
+sends more than one piece ahead of it. A read whose ARID has nothing older
+outstanding on the port therefore waits on R for at most one piece of each
+other ARID with a piece ready, and never for the rest of another burst or for
+a run of same-ID reads that a returning miss releases together. A piece is
+at most two beats for a full-width read, but up to 16 beats for a FIXED burst and up
+to 64 for a narrow INCR burst.
+
+For example, port 0 has a read miss with ID 2 and 16 one-line hits with ID 2
+behind it, and a hit with ID 9 becomes ready just as the miss returns. The 17
+lines of ID 2 are one chain, so ID 9's line goes out after at most one of
+them, and the rest of ID 2 follows.
 
 The slice may serve the reads of one line out of arrival order (see Where
 requests meet), so the port keeps same-ID reads of one line in order itself.
 A line piece whose ARID has an older read outstanding to the same line, other
 than a piece of its own burst, is parked at the port and sent to the slice
-only once the first beat of that older read has arrived. A parked piece
+only once the line of that older read has arrived. A parked piece
 holds up no other read. For example, port 1 reads line X with ID 5 while X's
 miss can take no more requests, so the read waits in the slice. A second
 read of X with ID 5 is parked. If it were sent, it could hit once X is
@@ -257,16 +275,15 @@ beats come when its second line arrives from memory.
 
 Each port has a reorder buffer of 64 entries, one per line piece. A burst
 claims an entry for each of its line pieces at its AR handshake, and a piece
-gives its entry back once its last beat has moved into the port's four-beat
-R queue and both beats of its line have arrived from the slice. ARREADY is
-low while every free entry is claimed by an accepted AR, so the first piece
-of an accepted burst never waits for an entry. A burst with more pieces than
-there are unclaimed entries is accepted while at least one entry is
-unclaimed. Its later pieces take entries as they are given back, ahead of
-any later AR, and ARREADY stays low until all of them have entries and one
-more is free. For example, with 60 single-line reads outstanding, a 16-line
-read is accepted, and the next AR waits until 13 entries have been given
-back.
+gives its entry back once its last beat has moved into the port's four-beat R
+queue. ARREADY is low while every free entry is claimed by an accepted AR, so
+the first piece of an accepted burst never waits for an entry. A burst with
+more pieces than there are unclaimed entries is accepted while at least one
+entry is unclaimed. Its later pieces take entries as they are given back,
+ahead of any later AR, and ARREADY stays low until all of them have entries
+and one more is free. For example, with 60 single-line reads outstanding, a
+16-line read is accepted, and the next AR waits until 13 entries have been
+given back.
 
 Because beats in the R queue have left their entries, a port with RREADY low
 accepts two more two-beat pieces than it has entries. ARREADY is also low
@@ -286,9 +303,11 @@ B is sent once every line piece of the burst has taken its place in slice
 order (see Where requests meet), in AW order for each AWID. Bursts with
 different AWIDs may complete in any order.
 
-Reads and writes of one port are not ordered against each other. A read is
-sure to see a write only if the write's B was received before the read's AR
-handshake.
+Reads and writes of one port are not ordered against each other, as AXI
+allows, and a read may pass older writes of its own port. A read is sure to
+see a write only if the write's B was received before the read's AR
+handshake. Where requests meet gives the outcome for a read and a write of
+the same line.
 
 Address mapping
 ---------------
@@ -880,6 +899,19 @@ accepts either order and nothing else.
        Reads with different ARIDs, and the two pieces of one line in a WRAP
        burst, are in a free order. A read and a write are in a free order
        unless the write's B came before the read's AR handshake.
+   * - One port, a read and an older write of the same line
+     - A read never passes a write of its own port to the same line that
+       reached the slice before it, and then returns the line with the
+       write's piece in it. The port may send the read first, though,
+       because a write leaves the port only once its W beats are in and the
+       slice has a write entry free for it, and the read may then return
+       the line without the write. Either way the read returns all of the
+       write's piece or none of it.
+   * - One port, a read and older writes of other lines
+     - The read may be performed first. Writes that wait in the slice never
+       hold up a read of another line.
+   * - Ready line pieces of different ARIDs at one port's R channel
+     - They take turns by ARID at piece boundaries, as Reads describes.
    * - A read and a write of one line from different ports
      - The order is free. The read sees the write if the write's B was
        received before the read's AR handshake, and does not see it if the
