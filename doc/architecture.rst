@@ -32,6 +32,7 @@ Block diagram
     +----------------------------------------------+         |
     | request crossbar         response return     |         |
     +----------------------------------------------+         |
+    whole lines back, one per port and cycle, round robin    |
         |           |           |           |                |
     +--------+  +--------+  +--------+  +--------+           |
     |slice 0 |  |slice 1 |  |slice 2 |  |slice 3 |-----------+
@@ -51,6 +52,7 @@ banks share the miss handling::
      | bank 0 (even sets)       |   | bank 1 (odd sets)        |
      | request buffers, 4/port  |   | request buffers, 4/port  |
      | issue <- fill, walker    |   | issue <- fill, walker    |
+     | 2 sub-banks of tag, data |   | 2 sub-banks of tag, data |
      | S0 tag, state            |   | S0                       |
      | S1 CAMs, tags, outcome   |   | S1                       |
      | S2 data read or write    |   | S2                       |
@@ -61,7 +63,7 @@ banks share the miss handling::
      MSHR file (32) and line buffers   write-back buffer (16) and send queue
      flush marks, events               walkers and dirty vectors
      partition counters                maintenance controller
-     response and acknowledge queues   status and error events
+     response queues, round robin      status and error events
          |  fill reads                   |  write-backs
          +----------------> memory port <+
 
@@ -150,8 +152,9 @@ the units beside the request path.
        counters and events. Its types are in ``hyd_slice_pkg``.
    * - ``hyd_bank_issue``
      - ``rtl/slice/hyd_bank_issue.sv``
-     - Issue stage of one bank. Age matrix, set hazard, RAM reservations,
-       response credits and the bank's oldest MSHR waiter.
+     - Issue stage of one bank. Fill passes first, then round robin over
+       the requesters, set hazard, sub-bank reservations, response credits
+       and the bank's oldest MSHR waiter.
    * - ``hyd_req_buf``
      - ``rtl/slice/hyd_req_buf.sv``
      - Read and write entries of every port in one bank, the write data
@@ -165,7 +168,7 @@ the units beside the request path.
        parity, compare, outcome, dirty decision, tag and state writes at S2.
    * - ``hyd_tag_arrays``
      - ``rtl/slice/hyd_tag_arrays.sv``
-     - Tag RAM and line-state array of one bank.
+     - Tag RAM (two sub-banks) and line-state array of one bank.
    * - ``hyd_fill_victim``
      - ``rtl/slice/hyd_fill_victim.sv``
      - Install decision of a fill pass. Allowed ways, dirty or written
@@ -182,8 +185,8 @@ the units beside the request path.
        write-back buffer, read responses and window events.
    * - ``hyd_data_array``
      - ``rtl/common/hyd_data_array.sv``
-     - Data array of one bank with the SECDED encoders and decoders, poison
-       and error injection.
+     - Data array of one bank in two sub-banks, with the SECDED encoders
+       and decoders, poison and error injection.
    * - ``hyd_mshr_file``
      - ``rtl/slice/hyd_mshr_file.sv``
      - 32 MSHRs. CAM, allocation and merge, fill reads, copies from the
@@ -210,15 +213,16 @@ the units beside the request path.
      - Queues of R and B error events toward the registers.
    * - ``hyd_slice_rsp``
      - ``rtl/slice/hyd_slice_rsp.sv``
-     - Read response and write acknowledge queues of a slice, the oldest
-       line first.
+     - Read response and write acknowledge queues of a slice. Each port's
+       hit and MSHR queues take turns.
    * - ``hyd_rsp_return``
      - ``rtl/xbar/hyd_rsp_return.sv``
-     - Response return. One read beat per port and cycle, the oldest offered
-       line first, acknowledges on one lane per slice.
+     - Response return. One whole line per port and cycle, the slices
+       taking turns, acknowledges on one lane per slice.
    * - ``hyd_port_rob``
      - ``rtl/port/hyd_port_rob.sv``
-     - Reorder buffer and R channel, the oldest ready entry first.
+     - Reorder buffer, written a line at a time, and the R channel, which
+       takes ARID chains in turn.
    * - ``hyd_port_bresp``
      - ``rtl/port/hyd_port_bresp.sv``
      - Write tracking entries and the B channel.
@@ -369,38 +373,51 @@ slot and the room flag), and no path runs from RREADY or the slices to
 ARREADY within the cycle.
 
 Each AR and AW is stamped with the port's age count in its handshake cycle,
-and every line request of the burst carries the stamp. The count is 16 bits
-wide, starts at zero after reset and steps every cycle, so it is the same in
-every port and stamps of different ports can be compared. Two stamps compare
-correctly while they are less than 32,768 cycles apart. A read can wait behind
-every read and write that the ports can have ahead of it in a slice, about
-ten fill times in the array build (3,400 cycles with a 300-cycle memory), so
-the window leaves room for a memory round trip of about 3,000 cycles. A stamp
-held past the window is ranked younger than later arrivals, and the age
-matrix can then hold a loop (three waiters of a bank each older than the
-next). No waiter is oldest, so none may use the bank's reserved MSHR, and the
-slice stops. A 12-bit count did exactly that in ``hr2_mshr_reservation`` on
-the edge build.
+and every line request of the burst carries the stamp. Stamps decide which
+line request the port sends first when both a read and a write are ready, and
+in a slice they choose the waiter that a freed MSHR is reserved for. No other
+stage orders by stamp. The count is 16 bits wide, starts at zero after reset
+and steps every cycle, so it is the same in every port and stamps of different
+ports can be compared. Two stamps compare correctly while they are less than
+32,768 cycles apart. A read can wait behind every read and write that the
+ports can have ahead of it in a slice, about ten fill times in the array build
+(3,400 cycles with a 300-cycle memory), so the window leaves room for a memory
+round trip of about 3,000 cycles. A stamp held past the window is ranked
+younger than later arrivals. In the previous design, whose issue stage kept an
+age matrix, a 12-bit count let that matrix form a loop in
+``hr2_mshr_reservation`` on the edge build. No waiter was oldest, none could
+use the reserved MSHR, and the slice stopped.
 
 A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
 A FIXED burst and a WRAP burst within one line are one piece each.
 
 Every read line piece owns a reorder entry from its request until its beats
-have left on R and both beats of its line have arrived. Line data goes into a
-1R1W RAM of two beats per entry. Flops hold the description of each piece,
-its arrival and error bits and a link to the next entry with the same ARID.
-An entry is ready when its first needed beat has arrived and its same-ID
-predecessor has drained. At each line boundary the engine starts the oldest
-ready entry and streams it to its end, so the beats of one piece are never
-split, and a line that hit is never passed by younger lines that became ready
-before it. Entries are allocated in AR order, so an age matrix with one bit
-per pair of entries, written at allocation, names the oldest ready entry
-without comparing stamps. When no entry is ready, an entry that becomes ready
-in the cycle the engine frees starts at once. A beat for the started entry
-bypasses the RAM in the cycle it arrives, and at a hand-over the first beat of
-the next entry is read ahead, so R does not idle between pieces. R leaves from
-a four-beat queue.
+have left on R. The slice returns a whole line at a time (``hyd_rd_line_t``
+in ``hyd_pkg``, with the reorder tag, an error bit per beat and 512 data
+bits), and the buffer writes both beats at once into the two 256-bit halves
+of a 1R1W RAM of 64 lines. Flops hold the description of each piece, its
+arrival and error bits and a link to the next entry with the same ARID. An
+entry is ready when its line has arrived and its same-ID predecessor has
+drained.
+
+The entries of one ARID form a chain, and the R engine takes the chains in
+turn. At each line boundary a chain that has sent a line waits until every
+other chain with a ready entry has sent one, and the chain's next entry
+inherits its predecessor's turn. Same-ID reads that a returning miss releases
+together are therefore one requester, and a read whose ARID has nothing older
+outstanding waits on R for at most one line of each other ARID with a line
+ready. We take turns by chain rather than by entry index, because with
+turns by index 16 same-ID hits queued in consecutive entries behind a miss
+each become their chain's head just as the pointer reaches them, and a new
+hit of another ARID waits for all 16 lines.
+
+The engine streams the started entry to its end, so the beats of one piece
+are never split. When no entry is ready, an entry that becomes ready in the
+cycle the engine frees starts at once. A beat of the started entry bypasses
+the RAM in the cycle its line arrives, and at a hand-over the first beat of
+the next entry is read ahead, so R does not idle between pieces. R leaves
+from a four-beat queue.
 
 Same-ID reads of one line
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -410,18 +427,18 @@ finds no MSHR leaves for the wait queue while a later read of the line can hit
 once the line is filled. Reads with one ARID must return data in AR order, so
 the port keeps such reads in order itself. A read whose ARID has an older read
 outstanding to the same line is parked in its reorder entry and sent to its
-slice only once the first beat of that older read has arrived, which is when
-the slice has served it. Pieces of one burst never wait for each other.
+slice only once the line of that older read has arrived, which is when the
+slice has served it. Pieces of one burst never wait for each other.
 
 For every reorder entry the port keeps the hashed line and a tail bit, which
 marks the youngest read of its ARID and line. The splitter compares its piece
 with the tails in the same cycle as the window match, so the check adds no
 cycle to a hit. The entry of the piece sent in the cycle before is already
-written when the next piece compares, and a first beat that arrives in the
-compare cycle counts as arrived, so a read never parks on a read that has
-just been served. A match makes the new read the tail, and the read parks if
-the old tail has no beat yet. Parked reads of one line thus form a chain in AR
-order, each released by the first beat of the one before. A WRAP piece that
+written when the next piece compares, and a line that arrives in the compare
+cycle counts as arrived, so a read never parks on a read that has just been
+served. A match makes the new read the tail, and the read parks if the old
+tail's line has not arrived yet. Parked reads of one line thus form a chain in
+AR order, each released by the line of the one before. A WRAP piece that
 comes back to the first line of its burst takes over the wait of the first
 piece instead of waiting for it.
 
@@ -433,7 +450,7 @@ specification, because its ARID has an older read outstanding.
 
 For example, ARID 3 reads line A, which misses, then line A again, then line
 B. The second read of A parks on the first, the read of B goes to its slice
-at once, and the second read of A leaves when the first beat of the miss
+at once, and the second read of A leaves when the line of the miss
 arrives. R returns the three in AR order.
 
 Writes
@@ -475,21 +492,21 @@ slice named by the low bits of the hashed line. A port sends only with a
 credit, so the crossbar never stalls. A credit returns through one register,
 with its bank and kind, when the bank frees the entry.
 
-The response return gives each port one read beat per cycle from one slice.
-Among the slices that offer the port a line, the one whose line has the
-oldest stamp goes first, and it keeps the grant for its second beat, so both
-beats of a line leave back to back. Equal stamps come from one burst and go by
-slice number. At most 63 lines of a port can be older than a waiting line
-(one per other reorder entry), so a line waits here at most 127 cycles. The
-return also counts how long each offered line has waited, and a line that has
-waited 128 cycles (twice the reorder entries) goes first whatever the stamps,
-the lowest slice number first. With stamps from the ports this never happens,
-but it keeps the unit starvation-free for any stamps, which the formal proof
-needs. Stamps more than half the count range apart have no order, and then
-the lowest-numbered offer goes. Beats and acknowledges
-reach the ports through one register. Acknowledges use one lane per slice and
-are never back-pressured. Read beats never wait for space at the port,
-because the reorder entry was reserved before the request left.
+The response return gives each port one whole line per cycle from one slice
+(``hyd_rd_line_t``, 512 data bits with an error bit per beat and the reorder
+tag). The slices that offer the port a line take turns round robin. A port
+receives about 0.4 lines per cycle at the specification's 80% load, so its
+return link is less than half busy and a line seldom waits for more than one
+turn. The return counts how long each offered line has waited, and a line
+that has waited past a fixed limit goes first, the lowest slice number first
+among several. Lines and acknowledges reach the ports through one register.
+Acknowledges use one lane per slice and are never back-pressured. Read lines
+never wait for space at the port, because the reorder entry was reserved
+before the request left.
+
+In the previous design the return sent one beat per cycle and took the line
+with the oldest stamp first, so a hit queued behind every older line of its
+port, however long it had been ready.
 
 Slice
 -----
@@ -513,21 +530,34 @@ returns then. An entry records the older write entries of its port that
 target the same line and waits for them. Nothing else orders the requests of
 one port, because the port itself keeps same-ID reads of one line in order.
 
-Each cycle the issue stage picks one operation among the buffer entries, the
-head of the wait queue, the fill pass offered by the MSHR file and the
-walker. A fill pass goes first. Among requests the oldest eligible one goes
-next, by the age stamp the port took at its AR or AW handshake. We keep the
-order in an age matrix with one bit per pair of slots (32 entries and the
-queue head per bank), set when a request lands in its slot by comparing its
-stamp with the stamps held, so issue never compares stamps. A request that
-arrives while its port has no write entry in the bank can issue in the cycle
-it arrives, which the 10-cycle hit needs, and counts as younger than every
-stored request. The walker issues in its guaranteed slots, after 16 cycles of
-waiting, or when nothing else is eligible. The S1 outcome reaches the entries
-and the credits one cycle after S1, so a write that S1 sends back is eligible
-again a cycle later, and the partition counts take a decision one cycle after
-S1 as well. Both keep the S1 decision off the next issue's path to the tag
-RAM address. A candidate is held back, and others may go, when:
+Each cycle the issue stage picks one operation among the fill pass offered by
+the MSHR file, the walker and the requests. A fill pass goes first. The
+requests form requesters of their own: the read entries of each port, the
+write entries of each port and the head of the wait queue, nine requesters in
+a bank of the array build and seven in the edge build. The requesters with an
+eligible candidate take turns round robin, and inside a requester the eligible
+entry that arrived first goes. A read may therefore pass older writes of its
+own port, except to the same line, and a hit waits at issue for one turn of
+each other busy requester and for the older reads of its own port in the bank,
+never for a stream of younger requests. A request can issue in the cycle it
+reaches the bank, which the 10-cycle hit needs, and it counts as the youngest
+of its requester. The walker issues in its guaranteed slots, after 16 cycles
+of waiting, or when nothing else is eligible. Stamps play no part in the
+choice. They only pick the waiter that a freed MSHR is reserved for (see the
+wait queue).
+
+We give each port's reads and writes requesters of their own because with one
+requester per port a hit that arrives behind four full-line writes of its port
+in the same bank waits for five of the port's turns while the other ports keep
+the bank busy. In the previous design the oldest eligible request went first,
+by an age matrix over the slots, so a hit waited at issue for every older
+request of its bank, including the reads queued for MSHRs.
+
+The S1 outcome reaches the entries and the credits one cycle after S1, so a
+write that S1 sends back is eligible again a cycle later, and the partition
+counts take a decision one cycle after S1 as well. Both keep the S1 decision
+off the next issue's path to the tag RAM address. A candidate is held back,
+and others may go, when:
 
 - its set has an operation in S1 to S4 that has not yet made its last array
   write (see the table below),
@@ -538,7 +568,8 @@ RAM address. A candidate is held back, and others may go, when:
   bank's reserved MSHR (see the wait queue),
 - it is the queue head and the MSHR whose merge slots it waits for is still
   full,
-- a RAM it needs is taken in that cycle by an operation already in flight,
+- the tag RAM or data array of its sub-bank is reserved in a cycle it needs
+  by an operation issued earlier,
 - its port has no response or acknowledge space,
 - it may put a line into the write-back buffer and no entry can be reserved,
 - it is a write while a FLUSH_ALL holds writes.
@@ -547,7 +578,8 @@ Fill passes and the walker are never held by a request-buffer entry. This
 breaks the deadlock where a write waits for an MSHR whose own fill pass waits
 behind that write.
 
-Each operation type uses the bank's RAMs in fixed stages.
+Each operation type uses the bank's RAMs in fixed stages, and its
+data-array accesses are reserved at issue from the type alone.
 
 .. list-table::
    :header-rows: 1
@@ -555,19 +587,19 @@ Each operation type uses the bank's RAMs in fixed stages.
    * - Operation
      - Tag RAM
      - Line state
-     - Data array
+     - Data array, reserved at issue
      - Set busy until
    * - read
      - read S0
      - read S0, write S2
      - read S2
      - S2
-   * - write of whole 64-bit words
+   * - full-line write
      - read S0
      - read S0, write S2
      - write S2
      - S2
-   * - write with a partly written word
+   * - any other write
      - read S0
      - read S0, write S2
      - read S2, write S4
@@ -575,12 +607,12 @@ Each operation type uses the bank's RAMs in fixed stages.
    * - fill pass
      - read S0, write S2
      - read S0, write S2
-     - read S2 (dirty victim), write S3
+     - read S2, write S3
      - S3
    * - walker visit
      - read S0
      - read S0, write S2
-     - read S2 (dirty way)
+     - read S2
      - S3
    * - initialization
      - write S0
@@ -588,12 +620,24 @@ Each operation type uses the bank's RAMs in fixed stages.
      - none
      - S0
 
-The tag RAM and the data array have one port, and the line-state array has
-one read and one write port. No lookup therefore issues while a fill pass is
-in S2. Nothing that uses the data array at S2 issues while a fill pass is in
-S1 or a partial write is in S2, and no fill pass issues while a partial write
-is in S1. Initialization writes the line state at S0, so it waits while
-another operation is in S2.
+The reservation can't wait for S1, because by then later operations have
+issued into the cycles that S1 would want. A fill pass therefore reserves its
+read even when its victim turns out clean, and a write that is not a full line
+reserves a read and a later write even when it hits below the cap, because at
+the cap it is written through and needs the rest of the line. A read and a
+full-line write reserve one access.
+
+Each bank's tag RAM and data array are split into two sub-banks by set bit 1,
+the set bit above the bank bit (hashed address bit 9 in the array build and
+8 in the edge build, ``hyd_slice_pkg::sub_bank``). Each sub-bank has one
+port, and the reservations are kept per sub-bank. Within a sub-bank nothing
+issues while a fill pass is in S2, nothing that uses the data array at S2
+issues while a fill pass is in S1 or a write that is not a full line is in
+S2, and no fill pass issues while such a write is in S1. The issue stage
+takes a candidate of the other sub-bank meanwhile, so an operation with two
+accesses holds back only half of the bank's sets. The line-state array is
+not split and has one read and one write port. Initialization writes the
+line state at S0, so it waits while another operation is in S2.
 
 Fill passes, walker visits and writes that may be written through reserve a
 write-back buffer entry at issue. A write reserves one during a FLUSH_ALL,
@@ -663,8 +707,8 @@ it waits for:
 
 A freed MSHR is reserved for exactly one waiter, so no lookup is lost to a
 race for it. The waiters of a bank are its queue head while it waits for any
-MSHR and its write entries that wait for any MSHR, ordered by the bank's age
-matrix. A head that waits for a merge slot is not a waiter. While the head is in
+MSHR and its write entries that wait for any MSHR, ordered by their stamps.
+A head that waits for a merge slot is not a waiter. While the head is in
 flight and more reads wait behind it, the head's slot still counts as a waiter
 and keeps the queue's place, because otherwise a younger write would take the
 MSHR in the two cycles before the next head shows.
@@ -706,9 +750,10 @@ While either bank has reads in its queue or any waiter, and fewer than eight
 free MSHRs are left unreserved, the pool is closed to new reads. A new read of
 either bank that misses then joins its bank's queue, so it can't take an MSHR
 ahead of an older waiter in the other bank. New writes still allocate from the
-pool. A copy that held new writes back as well made more of them look up
-twice, and its worst miss-heavy hit wait in ``make test-run-load_80.1.known
-BUILD=array`` was 118 cycles against 111 with writes on the pool.
+pool. In the previous design a copy that held new writes back as well made
+more of them look up twice, and its worst miss-heavy hit wait in ``make
+test-run-load_80.1.known BUILD=array`` was 118 cycles against 111 with writes
+on the pool.
 
 With eight or more to spare, a queue head that is its bank's oldest waiter may
 take an unreserved MSHR from the pool without a reservation, unless the other
@@ -718,11 +763,13 @@ bank can leave the pool, seven in all, so such a head always finds an MSHR.
 The queue then hands out reads at the pace of its head, one every three
 cycles. Writes held by a FLUSH_ALL do not count as waiters.
 
-Serving waiters this fast costs hits under load. In the miss-heavy phase of
-``make test-run-load_80.1.known`` the worst hit wait grew from 97 to 111
-cycles on the array build and from 91 to 112 on the edge build, because the
-queued reads are older than the hits and now take most issue slots left
-between fill passes. The mixed phase stayed at 56 and 57 cycles.
+In the previous design, which issued the oldest request first, serving
+waiters this fast cost hits under load. In the miss-heavy phase of ``make
+test-run-load_80.1.known`` the worst hit wait grew from 97 to 111 cycles on
+the array build and from 91 to 112 on the edge build, because the queued
+reads were older than the hits and took most issue slots left between fill
+passes. With round-robin issue the queue head is one requester among the
+others and gets one turn in each round.
 
 Everything that passes between the banks and ``hyd_mshr_reserve`` is
 registered at one end. The reports, the spare count and the pool state are
@@ -763,9 +810,10 @@ port's tracker then holds the fill until the entry's B.
    * - read hit
      - RRIP set to 0, data read at S2, response at S4.
    * - write hit
-     - Written words stored at S2, or merged at S3 and stored at S4 for a
-       partly written word. A clean line turns dirty with a dirty grant and
-       is written through without one. Acknowledged at S1.
+     - A full-line write is stored at S2. Any other write has the line read
+       at S2, its bytes merged at S3 and its words stored at S4. A clean
+       line turns dirty with a dirty grant and is written through without
+       one. Acknowledged at S1.
    * - write hit to be written through without a reserved entry
      - Sent back to its buffer, and issued again with a reservation.
    * - matches an MSHR that can take it
@@ -801,16 +849,15 @@ same.
 Data pipeline
 ~~~~~~~~~~~~~
 
-S2 uses the data array once, to read a line for a read, a partial write, a
-dirty victim or a walker visit, or to store the written words of a write.
-Each 64-bit word is stored with 8 check bits, and each word has its own write
-enable, so only a partly written word needs read-merge-write. The array
-returns a line in the next cycle and S3 decodes it straight off the RAM
-output. S3 merges a partial write into the corrected line, installs a fill
-line, and hands the write-back buffer a dirty victim, a cleaned line or a
-written-through line. S4 stores the merged words of a partial write, pushes a
-read line into the response queue of its port and raises the window event of
-a hit or an install.
+S2 uses the data array of the operation's sub-bank once, to read a line for a
+read, a write that is not a full line, a fill pass's victim or a walker
+visit, or to store a full-line write. Each 64-bit word is stored with 8
+check bits and has its own write enable. The array returns a line in the
+next cycle and S3 decodes it straight off the RAM output. S3 merges a write
+into the corrected line, installs a fill line, and hands the write-back
+buffer a dirty victim, a cleaned line or a written-through line. S4 stores
+the words of a write that is not a full line, pushes a read line into the
+hit queue of its port and raises the window event of a hit or an install.
 
 A single-bit error is corrected in the data returned. A double-bit error
 answers SLVERR on both beats of the read. Both are reported with set, way and
@@ -927,27 +974,31 @@ after a power failure.
 Response queues
 ~~~~~~~~~~~~~~~
 
-For each port a slice keeps a read queue per bank (four lines), a queue for
+For each port a slice keeps a hit queue per bank (four lines), a queue for
 answers from the MSHR line buffers (two lines) and an acknowledge queue per
-bank (four entries). The issue stage takes response or acknowledge space when
-a request issues. S1 gives it back when the request waits or passes to an
-MSHR, and otherwise it returns when the line or acknowledge leaves, so S4
-never stalls. The MSHR file sends a response only with space in
-its queue. A line leaves as two beats in consecutive cycles, the requested
-beat first, and the next line is the oldest of the heads of the port's three
-read queues, equal stamps going to bank 0, then bank 1, then the MSHR queue.
-Acknowledges leave one per cycle, the banks taking turns.
+bank (four entries). The read queues hold whole lines. The issue stage takes
+response or acknowledge space when a request issues. S1 gives it back when
+the request waits or passes to an MSHR, and otherwise it returns when the
+line or acknowledge leaves, so S4 never stalls. The MSHR file sends a
+response only with space in its queue.
+
+A port's three read queues take turns round robin, and the head of the
+chosen queue leaves whole in one cycle when the response return takes it. A
+line that has waited past a fixed limit goes first. A port receives about 0.4
+lines per cycle at the specification's load, so a line seldom waits here for
+more than a turn or two. Acknowledges leave one per cycle, the banks taking
+turns.
 
 Each read queue keeps its oldest line in a head register, with the other
-entries (three in a bank queue, one in the MSHR queue) in a small store behind
+entries (three in a hit queue, one in the MSHR queue) in a small store behind
 it. A push into a queue whose head is free, or leaving with an empty store,
 goes straight to the head, so a line can still leave in the cycle after its
-push. The age order of the three heads is kept in registers as well. It is
-worked out from the heads of the next cycle, and because RREADY arrives late,
-the orders with and without a pop are computed first and the pop only
-selects between them. The R beat and the choice of the next line therefore
-start from flops. An assertion checks the registered order against a compare
-of the heads.
+push.
+
+In the previous design a line left as two beats in consecutive cycles, and
+the next line was the oldest of the three heads by stamp. A hit then waited
+for every older line of its port in the slice, 8 to 25 cycles in the mixed
+phase of ``make test-run-load_80.1.known BUILD=array``.
 
 Walkers
 ~~~~~~~
@@ -1139,16 +1190,16 @@ RAM.
      - Wrapper
      - Macros (array and edge build)
    * - data
-     - bank
-     - 8,192 x 576 bits (eight 72-bit words), a write enable per word
+     - sub-bank
+     - 4,096 x 576 bits (eight 72-bit words), a write enable per word
      - one port
-     - 64 fakeram7_2048x39
+     - 32 fakeram7_2048x39
    * - tags
-     - bank
-     - 512 x 16 ways x 23 bits (tag and parity, 24 bits in the edge build),
+     - sub-bank
+     - 256 x 16 ways x 23 bits (tag and parity, 24 bits in the edge build),
        a write enable per way
      - one port
-     - 32 fakeram7_256x32
+     - 16 fakeram7_256x32
    * - line state
      - bank
      - 512 x 16 ways x 10 bits (valid, dirty, stash, owner, RRIP, parity)
@@ -1171,20 +1222,22 @@ RAM.
      - 13 fakeregfile_32x46 per half
    * - reorder buffer
      - port
-     - 128 beats x 256 bits
+     - 64 lines x 512 bits in two 256-bit halves, written a line at a time
      - 1R1W
-     - 4 fakeregfile_128x64
+     - 8 fakeregfile_64x64
    * - read wait queue
      - bank
      - 256 x 71 bits (192 in the edge build)
      - 1R1W
      - 4 fakeregfile_128x64
 
-In the reduced build the data array takes 16 fakeram7_128x64 per bank and the
-reorder buffer 6 fakeregfile_32x46. Its tag, state, MSHR and write-back arrays
-fall below 4,096 bits and become flops.
+The macro counts are what the wrapper's rule picks for these shapes. Two sub-
+banks give a bank 64 data and 32 tag macros, as many as before the split. In
+the reduced build the data array of a sub-bank takes 24 fakeram7_64x25, and
+the tag, state, MSHR and write-back arrays fall below 4,096 bits and become
+flops.
 
-The limit of 4,096 bits applies to each array on its own. The read queue of
+The limit of 4,096 bits applies to each array on its own. The hit queue of
 one port and bank (4 x 536 bits, 2,144 bits) stays in flops, although the
 eight such queues of an array-build slice hold 17,152 bits together. Every
 flop array above 1,000 bits is listed below with its size in the array and
@@ -1199,7 +1252,7 @@ arrays and are left out.
      - Per
      - Bits, array / edge
      - Why flops
-   * - read response queue (``hyd_slice_rsp``)
+   * - hit queue (``hyd_slice_rsp``)
      - port and bank
      - 4 x 536 = 2,144 / same
      - Under the limit. The head register is read in the cycle after the
@@ -1216,10 +1269,6 @@ arrays and are left out.
      - bank
      - 32 x 70 = 2,240 / 24 x 70 = 1,680
      - Under the limit. Issue reads every entry in every cycle.
-   * - issue age matrix (``hyd_bank_issue``)
-     - bank
-     - 33 x 32 = 1,056 / 25 x 24 = 600
-     - Every pair of slots is compared in every cycle.
    * - MSHR read slots (``hyd_mshr_file``)
      - slice
      - 32 x 5 x 25 = 4,000 / same
@@ -1239,10 +1288,6 @@ arrays and are left out.
      - slice
      - 2 x 584 = 1,168 / same
      - Under the limit.
-   * - reorder buffer age matrix (``hyd_port_rob``)
-     - port
-     - 64 x 63 = 4,032 / same
-     - Under the limit. Every entry is compared in every cycle.
    * - same-ID tails (``hyd_port_park``)
      - port
      - 64 x 34 = 2,176 and 64 x 28 = 1,792 / same
@@ -1423,7 +1468,7 @@ that edge.
      - S4 into the response queue.
    * - 8
      - response return
-     - Beat 0 (beat 1 follows in the next cycle).
+     - The whole line.
    * - 9
      - port
      - Reorder-buffer bypass into the R queue.
@@ -1461,13 +1506,13 @@ about 200 marked sets, so the same-set period of the walker is what limits
 the flush.
 
 The entry held back for other operations after a walker take costs nothing
-here, because with no other traffic nothing is held back. ``flush_target``
-and ``dr14_flush_packed`` measured 4,169 cycles with and without the rule
-(``make test``). Under continuing misses the walkers get
-about every second freed entry, so a flush takes longer. On the edge build
-``edge_shared_port`` measured 7,575 to 7,584 cycles for its first flush,
-with the reads in clean sets, and 7,326 to 7,338 for its second, with the
-reads in every set. Each slice sent 1,080 to 1,166 fill reads during each
+here, because with no other traffic nothing is held back. On the previous
+design ``flush_target`` and ``dr14_flush_packed`` measured 4,169 cycles with
+and without the rule (``make test``). Under continuing misses the walkers get
+about every second freed entry, so a flush takes longer. On the edge build of
+that design ``edge_shared_port`` measured 7,575 to 7,584 cycles for its first
+flush, with the reads in clean sets, and 7,326 to 7,338 for its second, with
+the reads in every set. Each slice sent 1,080 to 1,166 fill reads during each
 flush (seeds 1 to 5 and 11, ``make test-run-edge_shared_port.SEED.gate
 BUILD=edge``). Before the change, these fills stopped in one slice for the
 whole flush.
@@ -1477,24 +1522,46 @@ Load
 
 At 80% random load each port offers 0.4 lines per cycle of reads and
 0.4 lines per cycle of writes at random addresses and IDs, multi-line bursts
-included. A slice then sees about 0.8 lookups per cycle, 0.4 per bank, plus
-fill passes and walker visits. A read, a full-word write and a walker visit
-use the data array once, and a partial write or a fill with a dirty victim
-twice. Each bank's pipeline, tag RAM and data array stay well under one
-operation per cycle up to a miss rate of about 60%, where the memory port's R
-channel saturates. Inside the slice a hit queues only behind older work. A
-read that finds no MSHR leaves its read entry for the wait queue, a write
-that waits holds only a write entry, and the issue stage serves the oldest
-request first, so the credits of a port never run out behind its misses.
-With every MSHR busy, each freed MSHR is looked up again exactly once, and a
-bank sees about 0.4 first lookups, 0.11 fill passes (32 MSHRs over a
-150-cycle memory, shared by two banks), 0.11 repeated lookups and at most
-0.25 walker slots per cycle.
+included, paced as the interface specification defines. A slice then sees
+about 0.8 lookups per cycle, 0.4 per bank, plus fill passes and walker
+visits. Each bank's pipeline stays under one operation per cycle up to a miss
+rate of about 60%, where the memory port's R channel saturates.
 
-The target is not met yet. With the wait queue, the pipelined reservations
-and ARREADY gated on reorder-buffer room in place, ``load_80`` measured these
-worst hit waits against the specification's 40 cycles, counted from the AR
-handshake as the bound is, and from ARVALID:
+The specification's bound of 40 cycles leaves 30 above the idle hit. Every
+stage where a hit can queue serves its requesters in turn, so a hit waits at
+each for about one turn of the requesters that are busy there and never for
+all older work:
+
+* at issue, a few cycles behind fill passes and one turn of each other busy
+  requester,
+* in the slice's read queues and the response return, each less than half
+  busy, one or two cycles,
+* on R, one line piece of each other ARID with a line ready, which the paced
+  load keeps to a handful.
+
+A read that finds no MSHR leaves its read entry for the wait queue and a
+write that waits holds only a write entry, so a port's credits never run out
+behind its misses. When the reorder buffer is full an AR waits in front of
+its handshake, which the bound does not count, so ``load_80`` also reports
+the worst hit counted from ARVALID. ``load_80`` has not been run on this
+design yet.
+
+In the miss-heavy phase every MSHR is busy and each freed MSHR is looked up
+again exactly once. A bank of the array build then issues about 0.4 first
+lookups, 0.11 fill passes for reads (32 MSHRs over a 150-cycle memory, shared
+by two banks), 0.11 fill passes for full-line write misses and 0.11 repeated
+lookups per cycle, about 0.73 of its slots. The walker takes slots only during
+maintenance or while a partition is at its cap. Counted with 0.25 walker slots
+in every cycle, as the plan once had it, the same phase adds up to 1.09 issue
+slots per bank and cycle, and to 1.31 when the second access of every fill
+pass holds the whole bank, which is why the arrays are split into sub-banks.
+In the edge build the shared memory port carries at most 0.5 fill lines per
+cycle, so reads that miss fill the wait queues and reorder buffers, ARREADY
+falls and the accepted load drops to what memory drains.
+
+In the previous design, which served the oldest request first at every stage
+and returned one beat per cycle, ``load_80`` measured these worst hit waits,
+counted from the AR handshake as the bound is, and from ARVALID:
 
 .. list-table::
    :header-rows: 1
@@ -1515,46 +1582,25 @@ handshake as the bound is, and from ARVALID:
      - 57 and 98 cycles
      - ``make test-run-load_80.1.known BUILD=edge``
 
-Before these two changes the miss-heavy phase measured 97 cycles (99 from
-ARVALID) on the array build and 91 on the edge build. ARREADY gated on room
-alone brought it to 78 (79 from ARVALID) and 84, and the pipelined
-reservations alone to 111 and 112. The mixed phase did not move. The test
-prints the stages of its ten worst hits, and they split by phase:
+The test printed the stages of its ten worst hits. In the mixed phase the
+port, crossbar, issue and pipeline took 8 to 15 cycles, as when idle, and the
+rest was queueing on the way back, 8 to 25 cycles in the slice response queue
+and 13 to 25 on R. Oldest-first service put every older line ahead of a new
+hit, including the rest of older bursts, same-ID reads released together when
+a miss returned (about a third of the R wait) and the miss lines themselves
+(about a tenth). In the miss-heavy phase the queued reads, being older than
+the hits, took most issue slots left between fill passes, and each fill pass
+held lookups off for two more cycles (the tag RAM at S2, the data array at
+S3), which nearly saturated the busiest bank. Starting reorder entries in the
+order they became ready, tried on a copy of that design, brought the mixed
+phase only to 46 cycles (42 on the edge build), because the slice queues and
+the return still served the oldest first (see Closure changes in the Hydroid
+LLC design review). We therefore changed the service at every stage together.
 
-* In the mixed phase the port, crossbar, issue and pipeline take 8 to 15
-  cycles, as when idle. The rest is queueing on the way back, 8 to 25 cycles
-  in the slice response queue and 13 to 25 on R. Oldest-first service puts
-  every older line ahead of a new hit, including same-ID reads released
-  together when a miss returns (about a third of the R wait) and the miss
-  lines themselves (about a tenth). Each port's return link carries about
-  0.77 beats per cycle.
-* In the miss-heavy phase the reorder buffer is often full, and an AR now
-  waits for an entry in front of its handshake, which the bound does not
-  count (the ARVALID figures above do). Queued reads are older than the hits
-  and, with reservations handed over every second cycle, take most issue
-  slots left between fill passes. With ARREADY gated alone, the worst hits
-  spent 2 to 6 cycles in the port on the array build and waited up to 59
-  cycles at issue. Fill passes arrive at 0.13 to 0.15 per
-  cycle and bank, and each one holds lookups off for two more cycles (the
-  tag RAM at S2, the data array at S3), so the busiest bank is nearly
-  saturated. Some also wait up to 46 cycles on R behind older lines. On the
-  edge build a few spend up to 32 cycles in the port waiting for read
-  credits, because the bank's read entries are held at issue.
-
-On copies of the design, not in the product, we measured what would change
-these figures. Starting reorder-buffer entries in the order they became ready
-brought the mixed phase to 46 cycles (42 on the edge build). Serving hits
-before MSHR lines, or the return by arrival order, did not help. A replay of
-the measured line-ready times through one first-come-first-served server of
-one beat per cycle gives a worst mixed-phase hit of 37 cycles on the busiest
-port, so the bound is reachable only with nearly first-ready service all the
-way back. Ready-order start was reviewed (``doc/design_review.rst``, Closure
-changes) and not built, because alone it still leaves 46 cycles.
-
-``dr06_small_caps`` measures up to 705 cycles, but its traffic is not the paced
-80% load of the bound. Its unpaced narrow and FIXED bursts keep each port's R
-channel about 97% busy, and every beat sent while its worst hits waited
-belonged to an older read.
+In the previous design ``dr06_small_caps`` measured hit waits of up to 705
+cycles, but its traffic is not the paced load of the bound. Its unpaced
+narrow and FIXED bursts keep each port's R channel about 97% busy.
+``dr06_small_caps_paced`` runs the same small caps under the paced load.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its
@@ -1574,11 +1620,8 @@ hits because a line is in one MSHR at most. S0 is the issue choice followed
 by the tag RAM address, and the line of the chosen operation is an AND-OR of
 the one-hot choice rather than a read by slot number. Whether a request, a
 fill pass or a walker visit goes is decided from the eligible flags alone, and
-the age matrix only chooses which request, so the tag RAM enable skips the
-matrix. This relies on the matrix having an oldest among the stored eligible
-requests, which holds while every stamp is within its window and is checked
-by an assertion in the issue stage. The write flag of the chosen request is
-an AND-OR of the one-hot choice as well.
+the round robin only chooses which request. The write flag of the chosen
+request is an AND-OR of the one-hot choice as well.
 
 A request can issue in the cycle it reaches the slice, so the issue choice
 starts late, 40% of the period into the cycle. What it drives is kept short
@@ -1587,20 +1630,23 @@ requests, and the line for the tag RAM is the fill line, the walker's line or
 the line of the picked request, the pick being taken before the final issue
 decision. The other fields of S0 (tag, age, partition, flags) and the write
 mask and data for S1 are AND-ORs of that same pick, the data of an arriving
-write coming straight from its port. With no request issued these values
-are ignored. Assertions compare each of them with a read of the issued slot. The tracker compare
-runs from the fill intake register, and the window match from the AR register
-or the collector's line address. The same-ID check compares the AR register's
-hashed line with the 64 tails of the reorder entries beside the window match,
-and the response return compares the stamps of at most four offered lines. The free entries of the reorder buffer, the
-write tracking entries and the memory port's tracker are found one cycle
-ahead. The maintenance controller drives the held writes, the walker's slot
-and its claim on the write-back buffer from flops loaded with their next
-values, with one gate for the flush release and the cap flag.
+write coming straight from its port. With no request issued these values are
+ignored. Assertions compare each of them with a read of the issued slot. The
+tracker compare runs from the fill intake register, and the window match from
+the AR register or the collector's line address. The same-ID check compares
+the AR register's hashed line with the 64 tails of the reorder entries beside
+the window match, and the response return chooses among at most four offered
+lines. The free entries of the reorder buffer, the write tracking entries and
+the memory port's tracker are found one cycle ahead. The maintenance
+controller drives the held writes, the walker's slot and its claim on the
+write-back buffer from flops loaded with their next values, with one gate for
+the flush release and the cap flag.
 
-``make synth`` gives these figures, the synthesis estimate of the layout at
-the slow corner against the 2.5 ns clock. Both rows come from the flat
-synthesis that ``make synth-array`` and ``make synth-edge`` run first.
+``make synth`` gave these figures on the previous design, before round-robin
+service, whole-line return and the sub-banks. They are the synthesis estimate
+of the layout at the slow corner against the 2.5 ns clock. Both rows come from
+the flat synthesis that ``make synth-array`` and ``make synth-edge`` run
+first.
 
 .. list-table::
    :header-rows: 1
@@ -1659,11 +1705,11 @@ registers, the one-hot S0 fields and the CAM copy of the S1 line.
        data array write data (+65 ps), response queue head to the R beat
        output (+112 ps)
 
-The estimate leaves out the routed wires. The layout of the slice on this
-RTL misses the slow corner by 75 ps instead of 630, and every failing path
-starts at the request input: a request that issues in its arrival cycle has
-the 1.5 ns left after the input budget to reach a bank's state and tag RAM
-read registers and the issue stage's age matrix.
+The estimate leaves out the routed wires. The layout of the slice of the
+previous design misses the slow corner by 75 ps instead of 630, and every
+failing path starts at the request input: a request that issues in its arrival
+cycle has the 1.5 ns left after the input budget to reach a bank's state and
+tag RAM read registers and the issue stage's age matrix.
 
 Bank boundary
 ~~~~~~~~~~~~~
@@ -1721,13 +1767,13 @@ Two paths still cross in S1. The free MSHR pool is split by both banks'
 allocation intents of the same cycle, which now include the S1 MSHR CAM. A
 registered hint from S0 can't see that CAM, so it counts every lookup that
 merges into an MSHR, and the refusals that it causes put reads into the wait
-queue. With such a hint ``make test-run-load_80.1.known BUILD=edge``
-measured a worst miss-heavy hit wait of 122 cycles instead of 91 (89
-instead of 97 on the array build), so the split was left as it was. The
-partition counters likewise compare the dirty and stash requests of both
-banks when two ask for the last line of one partition. Neither is the
-latest path that ``make synth`` reports for either build (see the table
-above).
+queue. On the previous design, with such a hint, ``make
+test-run-load_80.1.known BUILD=edge`` measured a worst miss-heavy hit wait of
+122 cycles instead of 91 (89 instead of 97 on the array build), so the split
+was left as it was. The partition counters likewise compare the dirty and
+stash requests of both banks when two ask for the last line of one partition.
+Neither is the latest path that ``make synth`` reports for either build (see
+the table above).
 
 Each slice keeps its own copy of the partition settings, the bank map and
 the flush release, and each bank its own copy of the cap flags. The copies
@@ -1907,6 +1953,7 @@ are counted after layout, and the run time is the sum of the flow's steps.
      - +1,258
      - +31
      - 0.4 min
+
 Every net is routed in every unit. The release meets at both corners in
 every unit, the slice included, where its latest reset pins keep 507 ps at
 the slow corner. The slice still misses setup at the slow corner on 324
