@@ -10,7 +10,8 @@ several fixes. Taken out of a model, each of those rules gives a
 counterexample, which is listed beside the finding it confirms, and the model
 rules that no finding covers have a table of their own. The review of the hit
 path under load later revised the plan, and its rows follow the second
-review.
+review. The review of round-robin service, which revised the plan once more,
+comes last.
 
 The last column names the top-level tests (from the test list), the unit
 tests and the model runs that cover each case. A test marked as a known
@@ -87,8 +88,9 @@ Plan review
      - serious
      - A zero share means every dirtying write is written through. The
        walker's guaranteed slot needs a nonzero dirty count at the cap.
-     - ``dr06_small_caps`` (known failure on hit waits), slice unit test
-       ``caps``, throttle unit benches ``part_counters`` and
+     - ``dr06_small_caps`` (known failure on hit waits),
+       ``dr06_small_caps_paced`` (the same caps under the paced load), slice
+       unit test ``caps``, throttle unit benches ``part_counters`` and
        ``maint_ctrl``.
    * - DR-7
      - FLUSH_ALL issued at the cap while writes continue. Once the partition
@@ -754,3 +756,90 @@ ERR_INJECT.
      - minor
      - The model allows it for 16 cycles after an error response.
      - ``gaps_mem_error_queue``
+
+Review of round-robin service
+-----------------------------
+
+In the previous design every stage served the oldest work first, and the
+return path carried one beat per cycle. ``make test-run-load_80.1.known
+BUILD=array`` measured worst hit waits of 56 cycles in the mixed phase and
+93 in the miss-heavy phase, against the specification's 40. Hits queued
+behind every older line in the slice's response queue and on R, and each
+fill pass held lookups off for two more cycles. The plan was revised to
+return a whole line per cycle, to serve requesters in turn at issue, in the
+slice's response queues, in the return and on R, and to fix each operation's
+array cycles at issue. The revision was reviewed once, by reading the
+requirements and the plan. The new tests below are written with the RTL of
+the revision, and no result of them is reported here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RR-1
+     - With R taking entries in turn by reorder-buffer index, a miss of
+       ARID 2 returns with 16 same-ID hits queued behind it in consecutive
+       entries. Each hit becomes its chain's head just as the pointer reaches it, so
+       a new hit of ARID 9 waits for all 16 lines, 42 cycles.
+     - serious
+     - R takes ARID chains in turn. A chain that has sent a line waits until
+       every other chain with a line ready has sent one, and its next entry
+       inherits its turn.
+     - ``rr1_arid_fairness`` (a miss with 16 same-ID hits behind it, then a
+       hit of another ARID, which waits for a few lines at most),
+       ``load_80``
+   * - RR-2
+     - With reservations made at issue but an operation's array accesses
+       known only in S1, a fill pass finds a dirty victim in S1 and needs the data
+       array in a cycle already given to a hit. A two-word write at the cap
+       must be written through as a whole line and needs a read of the
+       other words.
+     - serious
+     - Each operation reserves its accesses at issue from what issue knows.
+       Every fill pass and every write that is not a full line reserve a
+       read and a later write.
+     - ``rr2_fill_dirty_victim_hit`` (a fill pass with a dirty victim, then
+       a hit to the same sub-bank in the next cycle),
+       ``rr2_partial_write_at_cap`` (a 16-byte write hit at the cap, memory
+       checked after ``flush_done_o``)
+   * - RR-3
+     - In the miss-heavy phase 0.4 first lookups, 0.11 repeated lookups,
+       0.11 read fills, 0.11 fills of full-line write misses and 0.25
+       walker slots need 1.09 issue slots per bank and cycle, and 1.31 when
+       fill passes take the data array twice.
+     - serious
+     - Each bank's tag RAM and data array are split into two sub-banks by
+       the set bit above the bank bit, with reservations per sub-bank, so an
+       operation with two accesses holds back only its own sub-bank. The
+       budget was recounted with write misses and repeated lookups, about
+       0.73 of a bank's slots in the array build, and the walker takes slots
+       only during maintenance or at a cap.
+     - ``load_80``, which reports each bank's issue utilization and the
+       cycles a candidate of one sub-bank waited on the other
+   * - RR-4
+     - With issue taking ports in turn, oldest first inside a port, port 0
+       has four older full-line writes in a bank and then a hit, which waits
+       for five of port 0's turns, 24 slots or 42 cycles.
+     - serious
+     - Each port's reads and each port's writes are requesters of their
+       own, and a read may pass older writes of its port except to the same
+       line.
+     - ``rr4_read_passes_writes`` (four writes and then a hit from one port
+       to one bank while the other ports keep the bank busy, the hit waiting
+       one turn at issue)
+   * - RR-5
+     - Both banks of a slice check one partition's dirty count against the
+       cap in the same cycle, and both turn a line dirty at count 127 of a
+       share of 128.
+     - serious
+     - None needed. The design already takes both banks' grants from one
+       headroom and gives the last line of a share to one bank at a time
+       (see CR-11). The plan now says so.
+     - ``rr5_cap_both_banks`` (both banks dirty lines of one partition in
+       the same cycle at one below the share, and the dirty count never
+       passes the cap)
