@@ -107,7 +107,7 @@ class hyd_test_load_80 extends hyd_test_base;
     return 4;
   endfunction
 
-  function hyd_axi_txn load_txn(bit is_write, int unsigned lines, int unsigned cold_percent);
+  virtual function hyd_axi_txn load_txn(bit is_write, int unsigned lines, int unsigned cold_percent);
     hyd_axi_txn t;
     addr_t a;
     t = new();
