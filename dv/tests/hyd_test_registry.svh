@@ -5,6 +5,7 @@
 `include "hyd_test_feature.svh"
 `include "hyd_test_gaps.svh"
 `include "hyd_test_stress.svh"
+`include "hyd_test_rr.svh"
 
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
@@ -22,6 +23,11 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_sr3_fill_error_partial_entry sr3;
   hyd_test_dr09_poison dr09;
   hyd_test_port_ready port_ready;
+  hyd_test_rr1_arid_fairness rr1;
+  hyd_test_rr2_fill_dirty_victim_hit rr2_fill;
+  hyd_test_rr2_partial_write_at_cap rr2_cap;
+  hyd_test_rr4_read_passes_writes rr4;
+  hyd_test_rr5_cap_both_banks rr5;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -82,6 +88,26 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "port_ready": begin
       port_ready = new(env);
       return port_ready;
+    end
+    "rr1_arid_fairness": begin
+      rr1 = new(env);
+      return rr1;
+    end
+    "rr2_fill_dirty_victim_hit": begin
+      rr2_fill = new(env);
+      return rr2_fill;
+    end
+    "rr2_partial_write_at_cap": begin
+      rr2_cap = new(env);
+      return rr2_cap;
+    end
+    "rr4_read_passes_writes": begin
+      rr4 = new(env);
+      return rr4;
+    end
+    "rr5_cap_both_banks": begin
+      rr5 = new(env);
+      return rr5;
     end
     default: return create_stress_test(name, env);
   endcase
