@@ -28,6 +28,7 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_rr2_partial_write_at_cap rr2_cap;
   hyd_test_rr4_read_passes_writes rr4;
   hyd_test_rr5_cap_both_banks rr5;
+  hyd_test_dr06_small_caps_paced small_caps_paced;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -108,6 +109,10 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "rr5_cap_both_banks": begin
       rr5 = new(env);
       return rr5;
+    end
+    "dr06_small_caps_paced": begin
+      small_caps_paced = new(env);
+      return small_caps_paced;
     end
     default: return create_stress_test(name, env);
   endcase

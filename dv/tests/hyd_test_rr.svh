@@ -836,3 +836,138 @@ class hyd_test_rr5_cap_both_banks extends hyd_test_rr_base;
     finish_checks();
   endtask
 endclass
+
+// Caps of 0, 1 and 3 under the paced 80% load of the hit-wait bound
+class hyd_test_dr06_small_caps_paced extends hyd_test_load_80;
+  hyd_test_rr_base regs;
+  int unsigned caps[3];
+  int unsigned parts[$];
+
+  function new(hyd_env e);
+    super.new(e);
+    regs = new(e);
+    caps = '{0, 1, 3};
+    parts = '{1, 2, 3};
+    warm_lines = 4096;
+    phase_a_cycles = 6000;
+    phase_b_cycles = 3000;
+  endfunction
+
+  // Partitions 1 to 3 by 4 KiB page, so a burst stays in one partition and a line keeps its owner
+  function bit [ReqUserWidth-1:0] page_user(addr_t a);
+    return part_user(1 + (a >> 12) % 3);
+  endfunction
+
+  virtual function hyd_axi_txn load_txn(bit is_write, int unsigned lines,
+                                        int unsigned cold_percent);
+    hyd_axi_txn t;
+    t = super.load_txn(is_write, lines, cold_percent);
+    t.user = page_user(t.addr);
+    return t;
+  endfunction
+
+  // At most 40 cycles from AR to the first beat, which the agents count only for reads whose
+  // ARID has nothing older outstanding on the port
+  function void report_phase(string phase);
+    longint worst;
+    longint hits;
+    longint misses;
+    worst  = 0;
+    hits   = 0;
+    misses = 0;
+    for (int p = 0; p < NumReq; p++) begin
+      tb_measure($sformatf("small_caps_paced_max_hit_wait_%s_port%0d", phase, p),
+                 real'(env.req[p].hit_wait_max), "cycles");
+      if (env.req[p].hit_wait_max > worst) worst = env.req[p].hit_wait_max;
+      hits += env.req[p].hit_count;
+      misses += env.req[p].miss_count;
+      if (env.req[p].hit_over_limit > 0) begin
+        tb_miss($sformatf(
+                "small caps %s: %0d hits on port %0d waited more than %0d cycles (worst %0d)",
+                phase,
+                env.req[p].hit_over_limit,
+                p,
+                MaxHitWait,
+                env.req[p].hit_wait_max
+                ));
+      end
+      env.req[p].clear_figures();
+    end
+    tb_measure($sformatf("small_caps_paced_max_hit_wait_%s", phase), real'(worst), "cycles");
+    tb_measure($sformatf("small_caps_paced_hit_reads_%s", phase), real'(hits), "reads");
+    tb_measure($sformatf("small_caps_paced_miss_reads_%s", phase), real'(misses), "reads");
+    if (hits == 0) tb_error($sformatf("small caps %s: no read counted as a hit", phase));
+  endfunction
+
+  task body();
+    bit all_zero;
+    env.set_latency(60);
+    wait_ready();
+    regs.start_monitors();
+    regs.set_part(0, 16'h0000);
+    regs.set_part(1, 16'h000f, 0, caps[0]);
+    regs.set_part(2, 16'h00f0, 0, caps[1]);
+    regs.set_part(3, 16'h0f00, 0, caps[2]);
+    all_zero = 1;
+    foreach (caps[i]) if (regs.pm.share(caps[i]) != 0) all_zero = 0;
+    fp.hot_span = 64 * warm_lines;
+
+    // Hot lines written once, in their pages' partitions
+    for (int unsigned i = 0; i < warm_lines / 4; i++) begin
+      hyd_axi_txn t;
+      t = new();
+      t.make_line(1, fp.hot_base + 40'h100 * i, 4);
+      t.id = 8'(i % 16);
+      t.user = page_user(t.addr);
+      env.req[i%NumReq].push(t);
+      if (i % 64 == 63) env.wait_ports_idle();
+    end
+    env.wait_ports_idle();
+    foreach (env.req[p]) begin
+      env.req[p].clear_figures();
+      rd_next[p] = draw_lines();
+      wr_next[p] = draw_lines();
+    end
+
+    // Mixed phase, then a miss-heavy phase on a slower memory, caps polled throughout
+    regs.start_poll(parts);
+    offer(phase_a_cycles, 10, 10);
+    env.wait_ports_idle();
+    report_phase("mixed");
+    env.set_latency(150);
+    offer(phase_b_cycles, 60, 30);
+    env.wait_ports_idle();
+    report_phase("miss_heavy");
+    regs.stop_poll();
+    tb_measure("small_caps_paced_dirty_polls", real'(regs.poll_reads), "reads");
+    tb_measure("small_caps_paced_dirty_max", real'(regs.poll_max), "lines");
+    tb_measure("small_caps_paced_requests_not_accepted", real'(dropped), "requests");
+    regs.quiesce();
+    regs.check_caps("after the paced load", 0, 4);
+
+    // With every share zero nothing is dirty, so memory already holds every write
+    if (all_zero) begin
+      int unsigned n;
+      n = regs.compare_memory_at(tb_cycle, "every share zero, before any flush");
+      tb_measure("small_caps_paced_memory_mismatches", real'(n), "bytes");
+    end
+    regs.maint(OpFlushAll);
+    tb_measure("small_caps_paced_flush_memory_mismatches", real'(regs.flush_mismatches), "bytes");
+
+    // The load once more, cut by a reset
+    env.set_latency(60);
+    fork
+      offer(1500, 10, 10);
+      begin
+        env.wait_cycles($urandom_range(700, 300));
+        regs.reset_with_first_access(8);
+      end
+    join
+    env.wait_ports_idle();
+    foreach (parts[i]) begin
+      regs.expect_reg(OffPartWays + PartStride * parts[i], 0, '1, "after reset:");
+      regs.expect_reg(OffPartDirtyCap + PartStride * parts[i], CacheLines, '1, "after reset:");
+    end
+    regs.finish_checks();
+  endtask
+endclass
