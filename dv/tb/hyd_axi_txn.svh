@@ -80,6 +80,11 @@ class hyd_axi_txn;
   longint rbeat_cycle[$];
   beat_t rdata_seen[$];
 
+  // A write whose piece of the line this read returns whole or not at all, and the outcome
+  // (1 with the piece, 0 without it, -1 neither or not checked)
+  hyd_axi_txn whole_piece_of;
+  int piece_seen = -1;
+
   function new();
     uid = next_uid++;
     cache = 0;

@@ -10,6 +10,7 @@
 class hyd_wr_event;
   longint uid;
   int port;
+  line_t line;
   longint aw_cycle;
   int order;
   longint s;
@@ -139,6 +140,7 @@ class hyd_ref_model;
   function void add_event(line_t line, hyd_wr_event ev);
     hyd_line_rec r;
     if (ev.mask == '0) return;
+    ev.line = line;
     r = line_rec(line);
     r.events.push_back(ev);
     open_lines[line] = 1;
@@ -241,6 +243,54 @@ class hyd_ref_model;
       if (!superseded) values.push_back(r.events[i].data[offset*8+:8]);
     end
     if (base_ok) values.push_back(r.base[offset*8+:8]);
+  endfunction
+
+  // The line as a read started at rs sees it, once without the write piece ev and once with it.
+  // Both take every piece certainly ordered before the read. Returns 0 when another piece in
+  // flight could be seen as well, or when pieces before the read overlap in a free order, because
+  // then two lines do not cover what the read may return.
+  function bit piece_versions(hyd_wr_event ev, longint rs, longint rend,
+                              output line_data_t without_piece, output line_data_t with_piece);
+    hyd_line_rec r;
+    hyd_wr_event prior[$];
+    bit live;
+    without_piece = baseline(ev.line);
+    with_piece = without_piece;
+    if (!lines.exists(ev.line)) return 0;
+    r = lines[ev.line];
+    live = 0;
+    foreach (r.events[i]) begin
+      if (r.events[i] == ev) live = 1;
+      else if (before_read(r.events[i], rs)) prior.push_back(r.events[i]);
+      else if (r.events[i].s < rend) return 0;
+    end
+    if (!apply_pieces(r.base, prior, without_piece)) return 0;
+
+    // A piece that is no longer live was folded into the line or covered by a later one, so it
+    // is in both
+    if (live) prior.push_back(ev);
+    return apply_pieces(r.base, prior, with_piece);
+  endfunction
+
+  // Each byte takes the value of the piece that every other piece writing it is ordered before
+  function bit apply_pieces(line_data_t base, hyd_wr_event pieces[$], output line_data_t d);
+    d = base;
+    for (int b = 0; b < LineBytes; b++) begin
+      int last;
+      last = -1;
+      foreach (pieces[i]) begin
+        bit latest;
+        if (!pieces[i].mask[b]) continue;
+        latest = 1;
+        foreach (pieces[j]) begin
+          if (j != i && pieces[j].mask[b] && !ordered(pieces[j], pieces[i])) latest = 0;
+        end
+        if (latest) last = i;
+      end
+      if (last >= 0) d[b*8+:8] = pieces[last].data[b*8+:8];
+      else foreach (pieces[i]) if (pieces[i].mask[b]) return 0;
+    end
+    return 1;
   endfunction
 
   // Fast path: a line with no write in flight has one value per byte

@@ -80,8 +80,98 @@ class hyd_scoreboard;
     end
   endfunction
 
+  // A one-line read that a write's piece may or may not have reached. The piece is performed
+  // at its slice in one step, so the read returns the model's line with all of it or with none
+  // of it, and a mix of the two fails even where every byte alone is legal.
+  function void check_whole_piece(hyd_axi_txn t);
+    hyd_wr_event ev;
+    line_t line;
+    line_data_t without_piece;
+    line_data_t with_piece;
+    line_data_t seen;
+    bit may_without;
+    bit may_with;
+    int unsigned from_with;
+    int unsigned from_without;
+    t.piece_seen = -1;
+    if (t.burst != BurstIncr || t.size != 5 || t.len != 1 || t.addr[5:0] != 0) begin
+      tb_error($sformatf("whole-piece check needs a one-line full-width read: %s", t.describe()));
+      return;
+    end
+    foreach (t.rresp_seen[i]) begin
+      if (t.rresp_seen[i] != RespOkay) begin
+        tb_error($sformatf("whole-piece check has no data, the read answered %0d: %s",
+                           t.rresp_seen[i], t.describe()));
+        return;
+      end
+    end
+
+    // The write's one piece of this line
+    line = t.first_line();
+    ev = null;
+    foreach (t.whole_piece_of.events[i]) begin
+      if (t.whole_piece_of.events[i].line != line) continue;
+      if (ev != null) begin
+        tb_error($sformatf("whole-piece check: %s has more than one piece of line %010h",
+                           t.whole_piece_of.describe(), {line, 6'b0}));
+        return;
+      end
+      ev = t.whole_piece_of.events[i];
+    end
+    if (ev == null) begin
+      tb_error($sformatf("whole-piece check: %s has no piece of line %010h registered",
+                         t.whole_piece_of.describe(), {line, 6'b0}));
+      return;
+    end
+    if (!model.piece_versions(ev, t.t_ax, t.t_first_r, without_piece, with_piece)) begin
+      tb_error($sformatf(
+               "whole-piece check: other writes in flight leave line %010h open to more than two values for %s",
+               {line, 6'b0},
+               t.describe()
+               ));
+      return;
+    end
+
+    // Without the piece only if its B came after the AR, with it only if it could reach the slice
+    may_without = !hyd_ref_model::before_read(ev, t.t_ax);
+    may_with = ev.s < t.t_first_r;
+    seen = {t.rdata_seen[1], t.rdata_seen[0]};
+    if (may_with && seen == with_piece) t.piece_seen = 1;
+    else if (may_without && seen == without_piece) t.piece_seen = 0;
+    if (t.piece_seen >= 0) return;
+
+    mismatches++;
+    from_with = 0;
+    from_without = 0;
+    for (int b = 0; b < LineBytes; b++) begin
+      if (seen[b*8+:8] == with_piece[b*8+:8]) from_with++;
+      if (seen[b*8+:8] == without_piece[b*8+:8]) from_without++;
+    end
+    if (seen == without_piece) begin
+      tb_error($sformatf("read returned line %010h without the piece of %s, whose B came first: %s",
+                         {line, 6'b0}, t.whole_piece_of.describe(), t.describe()));
+    end else if (seen == with_piece) begin
+      tb_error($sformatf(
+               "read returned line %010h with the piece of %s before the piece could reach its slice: %s",
+               {line, 6'b0},
+               t.whole_piece_of.describe(),
+               t.describe()
+               ));
+    end else begin
+      tb_error($sformatf(
+               "read returned line %010h as neither the line without the piece of %s nor the line with it (%0d bytes match the first, %0d the second): %s",
+               {line, 6'b0},
+               t.whole_piece_of.describe(),
+               from_without,
+               from_with,
+               t.describe()
+               ));
+    end
+  endfunction
+
   function void read_done(hyd_axi_txn t);
     reads_checked++;
+    if (t.whole_piece_of != null && !t.skip_data_check) check_whole_piece(t);
     model.read_end(t);
   endfunction
 
