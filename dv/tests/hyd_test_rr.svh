@@ -535,14 +535,15 @@ class hyd_test_rr4_read_passes_writes extends hyd_test_rr_base;
   localparam int unsigned OwnWrites = 4;
 
   // A write's line reaches its bank three cycles after WLAST (two in the port, one in the
-  // crossbar), so a read offered four cycles later finds the write there
+  // crossbar). A read of that line offered a cycle later still comes before the write's B, so
+  // the port may send it first, and it may return the line with or without the write.
   localparam int unsigned WriteSettle = 4;
 
   bit busy_on;
   addr_t busy_pool[$];
   longint worst;
   int unsigned passed_max;
-  int unsigned same_line_checked;
+  int unsigned early_reads[2];
 
   function new(hyd_env e);
     super.new(e);
@@ -588,10 +589,10 @@ class hyd_test_rr4_read_passes_writes extends hyd_test_rr_base;
     hyd_axi_txn list[$];
     hyd_axi_txn writes[$];
     hyd_axi_txn hit;
-    hyd_axi_txn same;
-    line_data_t expected;
+    hyd_axi_txn early;
+    hyd_axi_txn late;
+    hyd_axi_txn last_write;
     int unsigned passed;
-    bit b_first;
 
     // The traffic sits in the other sub-bank, so only issue turns can hold the read back
     busy_sub = 1 - read_sub;
@@ -619,12 +620,18 @@ class hyd_test_rr4_read_passes_writes extends hyd_test_rr_base;
     env.wait_cycles(1);
     hit = read_id(0, hit_line, 8'h07);
 
-    // A read of the last write's line, which must return that write
-    while (tb_cycle < writes[OwnWrites-1].t_wlast + WriteSettle) env.wait_cycles(1);
-    same = read_id(0, own[OwnWrites-1], 8'h08);
+    // The last write's line read before its B, which gets the whole write or none of it, and
+    // again after its B, which gets the write
+    last_write = writes[OwnWrites-1];
+    while (tb_cycle < last_write.t_wlast + WriteSettle) env.wait_cycles(1);
+    early = read_id(0, own[OwnWrites-1], 8'h08);
+    early.whole_piece_of = last_write;
     env.wait_txn(hit);
-    env.wait_txn(same);
+    env.wait_txn(early);
     wait_all(writes);
+    late = read_id(0, own[OwnWrites-1], 8'h09);
+    late.whole_piece_of = last_write;
+    env.wait_txn(late);
     busy_on = 0;
     env.wait_ports_idle();
 
@@ -648,12 +655,18 @@ class hyd_test_rr4_read_passes_writes extends hyd_test_rr_base;
                ));
     end
 
-    b_first = writes[OwnWrites-1].t_b >= 0 && writes[OwnWrites-1].t_b < same.t_ax;
-    expected = merge_write('0, writes[OwnWrites-1]);
-    expect_line(same, expected, $sformatf("case %0d: read after the write of its line", index));
-    same_line_checked++;
+    // Both reads checked whole by the scoreboard
+    if (early.piece_seen >= 0) early_reads[early.piece_seen]++;
+    if (!(last_write.t_b < late.t_ax) || late.piece_seen != 1) begin
+      tb_error($sformatf(
+               "case %0d: read of the line after the write's B (B %0d, AR %0d) did not return the written line",
+               index,
+               last_write.t_b,
+               late.t_ax
+               ));
+    end
     tb_info($sformatf(
-            "case %0d slice %0d bank %0d: hit after %0d cycles with %0d writes passed; same-line read %0d cycles after WLAST, %s",
+            "case %0d slice %0d bank %0d: hit after %0d cycles with %0d writes passed; read of the last write's line %0d cycles after WLAST, with the B %0d cycles after its AR, returned %s",
             index,
             s,
             bank,
@@ -661,8 +674,10 @@ class hyd_test_rr4_read_passes_writes extends hyd_test_rr_base;
                 hit
             ),
             passed,
-            same.t_ax - writes[OwnWrites-1].t_wlast,
-            b_first ? "after the write's B" : "before the write's B"
+            early.t_ax - last_write.t_wlast,
+            last_write.t_b - early.t_ax,
+            early.piece_seen == 1 ? "the written line" :
+            early.piece_seen == 0 ? "the old line" : "neither line"
             ));
   endtask
 
@@ -681,7 +696,8 @@ class hyd_test_rr4_read_passes_writes extends hyd_test_rr_base;
     tb_measure("rr4_hit_wait_max", real'(worst), "cycles");
     tb_measure("rr4_hit_wait_bound", real'(bound()), "cycles");
     tb_measure("rr4_writes_passed_max", real'(passed_max), "writes");
-    tb_measure("rr4_same_line_reads", real'(same_line_checked), "reads");
+    tb_measure("rr4_early_reads_old_line", real'(early_reads[0]), "reads");
+    tb_measure("rr4_early_reads_written_line", real'(early_reads[1]), "reads");
 
     // The bank kept busy once more, cut by a reset
     busy_pool.delete();
