@@ -158,6 +158,16 @@ Design-review tests
    * - ``dr06_small_caps``
      - Caps of 0, 1 and 3 under traffic. Every dirtying write is written
        through, CNT_DIRTY stays 0, and hit waits stay within the bound.
+   * - ``dr06_small_caps_paced``
+     - Caps of 0, 1 and 3 for partitions 1 to 3, given to 4 KiB pages in
+       turn, under the paced 80% load of ``load_80``: a mixed phase of 6,000
+       cycles on a 60-cycle memory, then a miss-heavy phase of 3,000 cycles
+       on a 150-cycle memory. No hit may wait more than 40 cycles in either
+       phase, and CNT_DIRTY is polled throughout and never passes a cap.
+       Where every share is zero (the array build) memory equals the model
+       before any flush, and in both builds after FLUSH_ALL. The load is
+       then cut by a reset, and the partition registers read their reset
+       values.
    * - ``dr08_flush_partial_misses``
      - FLUSH_ALL with partial write misses outstanding and no other
        traffic. Memory equals the model at ``flush_done_o``.
@@ -218,6 +228,55 @@ Design-review tests
      - A two-line read with ID 1 whose second line misses, then a one-line
        read hit with ID 2. ID 2's data returns between ID 1's lines within
        the hit bound.
+   * - ``rr1_arid_fairness``
+     - A read miss with ARID 2 on a 150-cycle memory and 16 one-line hits
+       with ARID 2 behind it, then a hit with ARID 9 from another slice,
+       offered from 12 cycles before to 28 cycles after the miss's data is
+       due, in steps of two. Reads sent ahead of each case move the chain
+       to other reorder-buffer entries (0, 21, 42 and 63 reads), 84 cases
+       over all ports. ARID 9's first beat must come within 13 cycles of its
+       AR: the idle 10, one turn of the return link, and one line of ARID 2
+       (two beats) on R.
+   * - ``rr2_fill_dirty_victim_hit``
+     - A read miss, or a 16-byte write miss, to a set whose 16 ways are all
+       dirty, on an 80-cycle memory, so its fill pass evicts a dirty line.
+       From 8 cycles before the fill is due to 12 after, in steps of four,
+       the other ports send reads of lines of the same bank and sub-bank for
+       three cycles and a 16-byte write to a dirty one in the fourth. Every
+       read hits within 40 cycles, exactly one of the 16 dirty lines is in
+       memory after the fill pass, and memory equals the model after
+       FLUSH_ALL. Both banks and sub-banks of every slice.
+   * - ``rr2_partial_write_at_cap``
+     - Partition 1 at its cap share of two dirty lines per slice. Two
+       16-byte writes to each of eight clean lines (two in each bank and
+       sub-bank), each followed for three cycles by reads from the other
+       ports of lines of its bank and sub-bank, and then a 16-byte write
+       miss in each bank. Memory must hold every written line whole, with
+       the model's bytes around the written ones, CNT_DIRTY is polled
+       throughout and never passes the cap, and memory equals the model
+       after FLUSH_ALL.
+   * - ``rr4_read_passes_writes``
+     - Port 0 sends four full-line writes to one bank and, once their W beats
+       are in, a hit to the other sub-bank, while the other ports keep the
+       bank busy with reads and full-line writes of cached lines. The hit
+       must return within the idle 10 cycles plus one issue turn of each
+       other busy requester (the reads and the writes of every other port,
+       and port 0's writes), 17 cycles in the array build and 15 in the edge
+       build. A read of the last write's line offered 4 cycles after its
+       WLAST may come before the write's B, so it must return exactly the
+       model's line without the write or exactly the line with it, never a
+       mix of the two. A second read after the B must return the line with
+       the write.
+       Every bank of every slice, then the traffic cut by a reset.
+   * - ``rr5_cap_both_banks``
+     - Partition 1 one line below its cap share of four lines per slice.
+       Two ports, or every port, then write one line each, alternating
+       between the slice's two banks, all in the same cycle or with bank 1 a
+       cycle later, as 8-byte write hits on clean lines or as full-line
+       write misses. Exactly one write takes the last place of the share
+       and memory holds each of the others, CNT_DIRTY is polled throughout
+       and never passes the cap, and memory equals the model after
+       FLUSH_ALL.
 
 Protocol model cases
 --------------------
@@ -514,6 +573,12 @@ section of the interface specification, measured as that section defines.
      - ``flush_all_cycles``
      - Array build only. The specification's flush setup, with the dirty
        lines spread over every set.
+
+The 40-cycle hit bound leaves room on R for one line of each other ARID with
+a piece ready, so it assumes full-width reads. A piece is at most two beats
+for a full-width read, but up to 16 beats for a FIXED burst and up to 64 for
+a narrow INCR burst. ``load_80`` and ``dr06_small_caps_paced`` therefore
+offer full-width reads of whole lines.
 
 Reset
 -----
