@@ -11,6 +11,9 @@ const
   TRACKER_ENTRIES: 1;
   DIRTY_CAP: 1;
   WRITE_PORT: 1;
+  WRITE_PORT_READS: 1;
+  -- 2 puts the two sets in different sub-banks, 1 in the same one
+  SUB_BANKS: 2;
   BURST: 3;
   QUEUE: 3;
   MERGES: 0;
@@ -32,6 +35,8 @@ const
   RESERVATION_PASSES_ON: 1;
   HEAD_SEES_FREE: 1;
   PARK_SAME_ID: 1;
+  SAME_LINE_ACROSS_KINDS: 1;
+  RESERVE_TWO_ACCESSES: 1;
 
 type
   Line: 0..LINES-1;
@@ -39,6 +44,7 @@ type
   SetRef: 0..SETS;
   Word: 0..WORDS-1;
   Port: 0..PORTS-1;
+  SubBank: 0..SUB_BANKS-1;
   Slot: scalarset(ENTRIES);
   MshrId: scalarset(MSHRS);
   WbPos: 0..WB_ENTRIES-1;
@@ -70,6 +76,7 @@ type
 
   -- a read in the bank's wait queue
   Held: record
+    port: Port;
     line: Line;
     wait: Wait;
     waitOn: MshrId;
@@ -92,6 +99,7 @@ type
     written: Mask;
     data: Words;
     readers: 0..PORTS*ENTRIES+QUEUE;
+    idReaders: 0..PORTS*ENTRIES+QUEUE;
     merged: 0..MERGES;
   end;
 
@@ -135,6 +143,8 @@ type
     state: StateWrite;
     dirty: boolean;
     dataAt: 0..3;
+    useS2: boolean;
+    useS3: boolean;
     mask: Mask;
     count: -1..1;
     check: boolean;
@@ -179,6 +189,12 @@ function SetOf(l: Line): Set;
 begin
   if l = LINES - 1 then return 1; endif;
   return 0;
+end;
+
+function SubBankOf(s: Set): SubBank;
+begin
+  if SUB_BANKS = 1 then return 0; endif;
+  return s;
 end;
 
 function AllWords(): Mask;
@@ -269,9 +285,10 @@ begin
   endexists;
 end;
 
-procedure Enqueue(l: Line; w: Wait; older: Older);
+procedure Enqueue(p: Port; l: Line; w: Wait; older: Older);
 begin
   assert held < QUEUE "wait queue overflow";
+  waitq[held].port := p;
   waitq[held].line := l;
   waitq[held].wait := w;
   waitq[held].older := older;
@@ -373,15 +390,18 @@ end;
 -- port side
 
 -- Every read of port 0 has the same ID, so a read is parked while any
--- read of its line is outstanding.
+-- read of its line is outstanding. Reads of the write port each have an ID
+-- of their own and are never parked.
 function Outstanding(l: Line): boolean;
 begin
   return (exists i: Slot do rb[0][i].valid & rb[0][i].line = l endexists) |
-         (exists q: QPos do q < held & waitq[q].line = l endexists) |
+         (exists q: QPos do
+            q < held & waitq[q].port = 0 & waitq[q].line = l endexists) |
          (exists m: MshrId do
-            Active(m) & mshr[m].line = l & mshr[m].readers > 0 endexists) |
+            Active(m) & mshr[m].line = l & mshr[m].idReaders > 0 endexists) |
          (exists k: Stage do
-            k <= 2 & pipe[k].op = O_REQ & pipe[k].check & pipe[k].line = l endexists);
+            k <= 2 & pipe[k].op = O_REQ & pipe[k].check & pipe[k].port = 0 &
+            pipe[k].line = l endexists);
 end;
 
 function OlderReads(l: Line): Older;
@@ -395,7 +415,7 @@ begin
   endfor;
   for q: QPos do
     if q < held then
-      if waitq[q].line = l then n := n + 1; endif;
+      if waitq[q].port = 0 & waitq[q].line = l then n := n + 1; endif;
     endif;
   endfor;
   return n;
@@ -421,8 +441,9 @@ begin
 end;
 
 -- a read takes its place in slice order
-procedure PlaceRead(l: Line; older: Older);
+procedure PlaceRead(p: Port; l: Line; older: Older);
 begin
+  if p != 0 then return; endif;
   assert older = 0 "read placed before an older read of its ID and line";
   for i: Slot do
     if rb[0][i].valid then
@@ -433,7 +454,7 @@ begin
   endfor;
   for q: QPos do
     if q < held then
-      if waitq[q].line = l & waitq[q].older > 0 then
+      if waitq[q].port = 0 & waitq[q].line = l & waitq[q].older > 0 then
         waitq[q].older := waitq[q].older - 1;
       endif;
     endif;
@@ -590,10 +611,15 @@ end;
 
 -- issue
 
+-- A request waits for an older one of its own kind, port and line. A read
+-- also waits for an older write of its port to the line, while a write may
+-- pass an older read.
 function OlderSameLine(p: Port; i: Slot): boolean;
 begin
   return exists j: Slot do
-    j != i & rb[p][i].young & rb[p][j].valid & rb[p][j].line = rb[p][i].line
+    j != i & rb[p][i].young & rb[p][j].valid & rb[p][j].line = rb[p][i].line &
+    (rb[p][j].kind = rb[p][i].kind |
+     (rb[p][i].kind = READ & SAME_LINE_ACROSS_KINDS = 1))
   endexists;
 end;
 
@@ -603,36 +629,18 @@ begin
   return 0;
 end;
 
--- One-port RAMs are reserved by operation type. The tag RAM is read in S0
--- and written by a fill pass in S2. The data array is used in S2 by every
--- type and written in S3 by a partial write or a fill pass.
-function UsesDataInS3(k: Stage): boolean;
+-- One-port RAMs are reserved per sub-bank at issue, by operation type.
+-- The tag RAM is read in S0 and written by a fill pass in S2. The data
+-- array is used in S2, and a fill pass or a write that is not a full line
+-- also writes it in S3. Until S1 an operation's useS2 and useS3 hold what it
+-- reserved, and from S1 on what it does.
+function RamsFree(s: Set; useS2: boolean): boolean;
 begin
-  switch pipe[k].op
-  case O_FILL: return true;
-  case O_REQ:
-    if pipe[k].dataAt = 3 then return true; endif;
-    if k = 1 & !pipe[k].head then
-      return rb[pipe[k].port][pipe[k].slot].kind = WRITE &
-             rb[pipe[k].port][pipe[k].slot].partial;
-    endif;
+  if pipe[2].op = O_FILL & SubBankOf(pipe[2].set) = SubBankOf(s) then
     return false;
-  else return false;
-  endswitch;
-end;
-
-function RamsFree(): boolean;
-begin
-  return pipe[2].op != O_FILL & !UsesDataInS3(1);
-end;
-
-function RequestMayIssue(p: Port; i: Slot): boolean;
-begin
-  return RamsFree() &
-         rb[p][i].valid & !rb[p][i].issued & rb[p][i].wait = NO_WAIT & !rb[p][i].parked &
-         !Busy(SetOf(rb[p][i].line)) & !OlderSameLine(p, i) &
-         !(rb[p][i].kind = WRITE & HoldWrites()) &
-         OthersMayTake(RequestNeed(p, i));
+  endif;
+  return !(useS2 & pipe[1].op != O_NONE & pipe[1].useS3 &
+           SubBankOf(pipe[1].set) = SubBankOf(s));
 end;
 
 function FillNeed(m: MshrId): Need;
@@ -650,14 +658,32 @@ end;
 
 function FillMayIssue(m: MshrId): boolean;
 begin
-  return RamsFree() & mshr[m].state = M_READY & !Busy(SetOf(mshr[m].line)) &
+  return mshr[m].state = M_READY &
+         RamsFree(SetOf(mshr[m].line), RESERVE_TWO_ACCESSES = 1) &
+         !Busy(SetOf(mshr[m].line)) &
          OthersMayTake(FillNeed(m)) &
          (FILLS_NOT_HELD = 1 | !WaitedOnBy(mshr[m].line));
 end;
 
+-- fill passes go first
+function FillWaits(): boolean;
+begin
+  return exists m: MshrId do FillMayIssue(m) endexists;
+end;
+
+function RequestMayIssue(p: Port; i: Slot): boolean;
+begin
+  return rb[p][i].valid & RamsFree(SetOf(rb[p][i].line), true) & !FillWaits() &
+         !rb[p][i].issued & rb[p][i].wait = NO_WAIT & !rb[p][i].parked &
+         !Busy(SetOf(rb[p][i].line)) & !OlderSameLine(p, i) &
+         !(rb[p][i].kind = WRITE & HoldWrites()) &
+         OthersMayTake(RequestNeed(p, i));
+end;
+
 function WalkerMayIssue(): boolean;
 begin
-  return RamsFree() & WalkerWants() & !Busy(NextDirtySet()) & EntriesFree() >= 1;
+  return WalkerWants() & RamsFree(NextDirtySet(), true) & !Busy(NextDirtySet()) &
+         EntriesFree() >= 1;
 end;
 
 -- The head waiting for any MSHR looks up once one is free for it. A read
@@ -665,8 +691,11 @@ end;
 -- reservation, so the head must see free MSHRs as well as reservations.
 function HeadMayIssue(): boolean;
 begin
-  if held = 0 | !RamsFree() then return false; endif;
-  if waitq[0].issued | Busy(SetOf(waitq[0].line)) then return false; endif;
+  if held = 0 then return false; endif;
+  if waitq[0].issued | Busy(SetOf(waitq[0].line)) | FillWaits() |
+     !RamsFree(SetOf(waitq[0].line), true) then
+    return false;
+  endif;
   switch waitq[0].wait
   case WAIT_ANY:
     if HEAD_SEES_FREE = 0 & RESERVE_FREED_MSHR = 1 then return HeadHolds(); endif;
@@ -741,6 +770,7 @@ begin
   mshr[m].line := l;
   mshr[m].arSent := false;
   mshr[m].readers := 0;
+  mshr[m].idReaders := 0;
   mshr[m].merged := 0;
   mshr[m].written := NoWords();
   if ready then
@@ -773,6 +803,8 @@ begin
   if way[s].valid & way[s].line = l then
     Serialize(l, rb[p][i].mask);
     o.mask := rb[p][i].mask;
+    o.useS2 := true;
+    o.useS3 := rb[p][i].partial;
     if rb[p][i].partial then o.dataAt := 3; else o.dataAt := 2; endif;
     o.last := o.dataAt;
     if !way[s].dirty then
@@ -835,12 +867,14 @@ end;
 procedure DecideRead(var o: Op);
 var l: Line;
     s: Set;
+    p: Port;
     older: Older;
     holder: boolean;
     done: boolean;
     r: MshrId;
 begin
   s := o.set;
+  p := o.port;
   o.last := 1;
   if o.head then
     l := waitq[0].line;
@@ -856,8 +890,9 @@ begin
   if way[s].valid & way[s].line = l then
     o.last := 2;
     o.check := true;
+    o.useS2 := true;
     o.line := l;
-    PlaceRead(l, older);
+    PlaceRead(p, l, older);
     if o.head then
       PopHead();
       PassOnHead();
@@ -878,8 +913,9 @@ begin
   if done then
     if !Full(r) then
       mshr[r].readers := mshr[r].readers + 1;
+      if p = 0 then mshr[r].idReaders := mshr[r].idReaders + 1; endif;
       mshr[r].merged := mshr[r].merged + 1;
-      PlaceRead(l, older);
+      PlaceRead(p, l, older);
       if o.head then
         PopHead();
         PassOnHead();
@@ -892,7 +928,7 @@ begin
       waitq[0].issued := false;
       PassOnHead();
     else
-      Enqueue(l, WAIT_MSHR, older);
+      Enqueue(p, l, WAIT_MSHR, older);
       waitq[held - 1].waitOn := r;
       Accept(o.port, o.slot);
     endif;
@@ -901,7 +937,7 @@ begin
 
   -- miss
   if !o.head & QUEUE_KEEPS_ORDER = 1 & held > 0 then
-    Enqueue(l, WAIT_ANY, older);
+    Enqueue(p, l, WAIT_ANY, older);
     Accept(o.port, o.slot);
     return;
   endif;
@@ -909,7 +945,7 @@ begin
     -- the head taken for a new read behind a busy queue
     assert !holder "a waiter with a reservation missed and did not take it";
     PopHead();
-    Enqueue(l, WAIT_ANY, older);
+    Enqueue(p, l, WAIT_ANY, older);
     return;
   endif;
 
@@ -930,7 +966,8 @@ begin
     endif;
     NewMshr(r, l, false);
     mshr[r].readers := 1;
-    PlaceRead(l, older);
+    if p = 0 then mshr[r].idReaders := 1; endif;
+    PlaceRead(p, l, older);
     if o.head then PopHead(); else Accept(o.port, o.slot); endif;
     return;
   endif;
@@ -942,7 +979,7 @@ begin
     undefine waitq[0].waitOn;
     waitq[0].issued := false;
   else
-    Enqueue(l, WAIT_ANY, older);
+    Enqueue(p, l, WAIT_ANY, older);
     Accept(o.port, o.slot);
   endif;
 end;
@@ -966,8 +1003,10 @@ begin
     if way[s].dirty then
       WbPush(way[s].line, way[s].data);
       CountDirty(o, -1);
+      o.useS2 := true;
     endif;
   endif;
+  o.useS3 := true;
   if through then WbPush(mshr[m].line, mshr[m].data); endif;
   o.dirty := written & !through;
   if o.dirty then
@@ -990,6 +1029,7 @@ begin
   if way[s].valid then
     if way[s].dirty then
       WbPush(way[s].line, way[s].data);
+      o.useS2 := true;
       o.state := MAKE_CLEAN;
       CountDirty(o, -1);
     endif;
@@ -1004,7 +1044,7 @@ begin
   s := o.set;
   if o.check then
     assert way[s].valid & Current(way[s].data) "read hit did not get the last write";
-    Release(o.line);
+    if o.port = 0 then Release(o.line); endif;
   endif;
   switch o.state
   case MAKE_DIRTY:
@@ -1047,6 +1087,8 @@ begin
   o.last := 3;
   o.state := NO_STATE;
   o.dataAt := 0;
+  o.useS2 := true;
+  o.useS3 := false;
   o.count := 0;
   o.check := false;
   o.dirty := false;
@@ -1061,6 +1103,7 @@ begin
   o.port := p;
   o.slot := i;
   o.woken := rb[p][i].woken;
+  o.useS3 := rb[p][i].partial & RESERVE_TWO_ACCESSES = 1;
   rb[p][i].issued := true;
   if WALKER_CLAIMS_ENTRIES = 1 & o.need > 0 & WalkerWants() then
     walkerTurn := true;
@@ -1070,6 +1113,7 @@ end;
 procedure IssueHead(var o: Op);
 begin
   o := Issued(O_REQ, SetOf(waitq[0].line), 0);
+  o.port := waitq[0].port;
   o.head := true;
   o.woken := RESERVE_FREED_MSHR = 1 & HeadHolds();
   waitq[0].issued := true;
@@ -1079,6 +1123,8 @@ procedure IssueFill(m: MshrId; var o: Op);
 begin
   o := Issued(O_FILL, SetOf(mshr[m].line), FillNeed(m));
   o.mshr := m;
+  o.useS2 := RESERVE_TWO_ACCESSES = 1;
+  o.useS3 := true;
   mshr[m].state := M_PASS;
   if WALKER_CLAIMS_ENTRIES = 1 & WalkerWants() then walkerTurn := true; endif;
 end;
@@ -1090,6 +1136,27 @@ begin
   walkerTurn := false;
 end;
 
+procedure Trim(var o: Op; k: Stage);
+begin
+  undefine o.slot;
+  o.head := false;
+  o.woken := false;
+  if !o.check | k > 2 then undefine o.port; endif;
+  if k > 2 then
+    undefine o.line;
+    o.check := false;
+    o.state := NO_STATE;
+    o.dirty := false;
+    o.count := 0;
+    o.useS2 := false;
+  endif;
+  if k > 3 then
+    undefine o.mask;
+    o.dataAt := 0;
+    o.useS3 := false;
+  endif;
+end;
+
 -- one clock
 
 procedure Cycle(issue: Op);
@@ -1098,6 +1165,8 @@ var o: Op;
     found: boolean;
     e: WbPos;
     walkEnds: boolean;
+    tags: 0..2;
+    data: 0..2;
 begin
   -- the walker's find-first sees the dirty bits as they were at the edge
   walkEnds := phase = P_WALK & NextDirtySet() = SETS;
@@ -1105,15 +1174,41 @@ begin
 
   -- S1 decides
   o := pipe[1];
+  if o.op != O_NONE then
+    o.useS2 := false;
+    o.useS3 := false;
+  endif;
   switch o.op
   case O_REQ:
-    if o.head | o.port != WRITE_PORT then DecideRead(o); else DecideWrite(o); endif;
+    if o.head then
+      DecideRead(o);
+    elsif rb[o.port][o.slot].kind = READ then
+      DecideRead(o);
+    else
+      DecideWrite(o);
+    endif;
   case O_FILL: DecideFill(o);
   case O_WALK: DecideWalk(o);
   else
   endswitch;
   if o.op != O_NONE then o.need := 0; endif;
   pipe[1] := o;
+
+  -- one access per sub-bank and clock to the tag RAM and the data array
+  for b: SubBank do
+    tags := 0;
+    data := 0;
+    if issue.op != O_NONE & SubBankOf(issue.set) = b then tags := tags + 1; endif;
+    if pipe[2].op = O_FILL & SubBankOf(pipe[2].set) = b then tags := tags + 1; endif;
+    if pipe[2].op != O_NONE & SubBankOf(pipe[2].set) = b then
+      if pipe[2].useS2 then data := data + 1; endif;
+    endif;
+    if pipe[3].op != O_NONE & SubBankOf(pipe[3].set) = b then
+      if pipe[3].useS3 then data := data + 1; endif;
+    endif;
+    assert tags <= 1 "tag RAM accessed twice in one clock";
+    assert data <= 1 "data array accessed twice in one clock";
+  endfor;
 
   -- S2 state and full-word data, S3 read-merge-write data
   for k: Stage do
@@ -1126,7 +1221,7 @@ begin
   -- S4 fill pass answers its reads and frees the MSHR. This comes after
   -- S1 so that a request told to wait in this cycle is woken too.
   if pipe[4].op = O_FILL then
-    if mshr[pipe[4].mshr].readers > 0 then Release(mshr[pipe[4].mshr].line); endif;
+    if mshr[pipe[4].mshr].idReaders > 0 then Release(mshr[pipe[4].mshr].line); endif;
     undefine mshr[pipe[4].mshr];
     mshr[pipe[4].mshr].state := M_FREE;
     Wake(pipe[4].mshr);
@@ -1192,7 +1287,7 @@ begin
     phase := P_IDLE;
   endif;
 
-  -- advance, dropping finished operations
+  -- advance, dropping finished operations and the fields no later stage reads
   pipe[4] := pipe[3];
   pipe[3] := pipe[2];
   pipe[2] := pipe[1];
@@ -1201,10 +1296,12 @@ begin
       undefine pipe[k];
       pipe[k].op := O_NONE;
     endif;
+    if pipe[k].op != O_NONE & k > 1 then Trim(pipe[k], k); endif;
   endfor;
 
   pipe[1] := issue;
   pick := false;
+  queueWritten := false;
 end;
 
 function Drained(): boolean;
@@ -1323,8 +1420,11 @@ end;
 
 -- requesters
 
--- port 0 reads and port 1 writes, since AXI leaves reads and writes of
--- one port unordered
+-- Port 0 sends reads of one ID. Port 1 sends writes, and reads that each
+-- have an ID of their own, and its two entries stand for its read and
+-- write buffers together. A read of port 1 arrives only while a write of
+-- its port is in the other entry, the one case in which it can be held
+-- where a read of port 0 would not be.
 ruleset p: Port; i: Slot; l: Line do
   ruleset full: boolean do
     rule "write arrives"
@@ -1347,13 +1447,20 @@ ruleset p: Port; i: Slot; l: Line do
   end;
 
   rule "read arrives"
-    p != WRITE_PORT & !rb[p][i].valid & Powered() & arrivals < BURST
+    !rb[p][i].valid & Powered() & arrivals < BURST &
+    (p != WRITE_PORT |
+     (WRITE_PORT_READS = 1 &
+      exists j: Slot do rb[p][j].valid & rb[p][j].kind = WRITE endexists))
   ==>
   var parked: boolean;
       older: Older;
   begin
-    parked := PARK_SAME_ID = 1 & Outstanding(l);
-    older := OlderReads(l);
+    parked := false;
+    older := 0;
+    if p = 0 then
+      parked := PARK_SAME_ID = 1 & Outstanding(l);
+      older := OlderReads(l);
+    endif;
     arrivals := arrivals + 1;
     rb[p][i].valid := true;
     rb[p][i].young := exists j: Slot do j != i & rb[p][j].valid endexists;

@@ -80,6 +80,7 @@ checks() {
   configure msg_queue hyd_msg $MSG_QUEUE && check msg_queue || failed=1
   configure msg_drain hyd_msg $MSG_QUEUE IDS=1 CHECK_DRAIN=1 && check msg_drain || failed=1
   configure pipe hyd_pipe && check pipe || failed=1
+  configure pipe_one_sub_bank hyd_pipe SUB_BANKS=1 && check pipe_one_sub_bank || failed=1
   configure pipe_drain hyd_pipe BURST=2 CHECK_DRAIN=1 && check pipe_drain || failed=1
   return $failed
 }
@@ -122,6 +123,7 @@ hyd_pipe HEAD_EXEMPT
 hyd_pipe HEAD_ROTATES
 hyd_pipe HEAD_SEES_FREE
 hyd_pipe RESERVE_FREED_MSHR MSHRS=1
+hyd_pipe RESERVE_TWO_ACCESSES SUB_BANKS=1
 EOF
   return $failed
 }
