@@ -71,8 +71,13 @@ module hyd_fifo #(
   else $error("hyd_fifo: push while full");
   assert property (pop_i |-> !empty_o)
   else $error("hyd_fifo: pop while empty");
-  assert property (count_q <= CountWidth'(Depth))
-  else $error("hyd_fifo: count past depth");
+
+  // When Depth + 1 is a power of two the count cannot pass the depth, and lint
+  // rejects the comparison as constant
+  if ((2 ** CountWidth) - 1 > Depth) begin : gen_count_check
+    assert property (count_q <= CountWidth'(Depth))
+    else $error("hyd_fifo: count past depth");
+  end
 `endif
 
 endmodule
