@@ -16,26 +16,25 @@ module hyd_rob_prop #(
         ReqBufDepth: hyd_pkg::HydReducedCfg.ReqBufDepth
     }
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     alloc_i,
-    input  logic [                  IdBits-1:0]      alloc_id_i,
-    input  logic [hyd_pkg::LineOffsetWidth-1:0]      alloc_offset_i,
-    input  logic [                         2:0]      alloc_size_i,
-    input  logic [hyd_pkg::LineOffsetWidth-1:0]      alloc_wrap_i,
-    input  logic [  hyd_pkg::LineOffsetWidth:0]      alloc_beats_i,
-    input  logic                                     alloc_last_i,
-    input  logic                                     beat_valid_i,
-    input  logic [         $clog2(Entries)-1:0]      beat_entry_i,
-    input  logic                                     beat_half_i,
-    input  logic                                     beat_err_i,
-    input  logic [      hyd_pkg::DataWidth-1:0]      beat_data_i,
-    input  logic                                     r_ready_i,
-    input  logic                                     track_i,
-    output logic                                     free_valid_o,
-    output logic [         $clog2(Entries)-1:0]      free_idx_o,
-    output logic [                 Entries-1:0][1:0] owed_o,
-    output logic                                     r_valid_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                alloc_i,
+    input  logic [                  IdBits-1:0] alloc_id_i,
+    input  logic [hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
+    input  logic [                         2:0] alloc_size_i,
+    input  logic [hyd_pkg::LineOffsetWidth-1:0] alloc_wrap_i,
+    input  logic [  hyd_pkg::LineOffsetWidth:0] alloc_beats_i,
+    input  logic                                alloc_last_i,
+    input  logic                                line_valid_i,
+    input  logic [         $clog2(Entries)-1:0] line_entry_i,
+    input  logic [   hyd_pkg::BeatsPerLine-1:0] line_err_i,
+    input  logic [  hyd_pkg::LineDataWidth-1:0] line_data_i,
+    input  logic                                r_ready_i,
+    input  logic                                track_i,
+    output logic                                free_valid_o,
+    output logic [         $clog2(Entries)-1:0] free_idx_o,
+    output logic [                 Entries-1:0] owed_o,
+    output logic                                r_valid_o
 );
   import hyd_pkg::*;
 
@@ -51,8 +50,9 @@ module hyd_rob_prop #(
   typedef logic [OwedWidth-1:0] owed_t;
 
   // Unit under proof
-  hyd_rd_beat_t rd_beat;
+  hyd_rd_line_t rd_line;
   hyd_req_r_t r;
+  logic release_entry;
   logic idle;
 
   hyd_port_rob #(
@@ -62,6 +62,7 @@ module hyd_rob_prop #(
       .rst_ni         (rst_ni),
       .free_valid_o   (free_valid_o),
       .free_idx_o     (free_idx_o),
+      .release_o      (release_entry),
       .alloc_i        (alloc_i),
       .alloc_id_i     (ReqIdWidth'(alloc_id_i)),
       .alloc_offset_i (alloc_offset_i),
@@ -69,44 +70,44 @@ module hyd_rob_prop #(
       .alloc_wrap_i   (alloc_wrap_i),
       .alloc_beats_i  (alloc_beats_i),
       .alloc_last_i   (alloc_last_i),
-      .rd_beat_valid_i(beat_valid_i),
-      .rd_beat_i      (rd_beat),
+      .rd_line_valid_i(line_valid_i),
+      .rd_line_i      (rd_line),
       .r_valid_o      (r_valid_o),
       .r_o            (r),
       .r_ready_i      (r_ready_i),
       .idle_o         (idle)
   );
 
-  // Beats carry a token naming their entry, half and allocation
+  // Each half of a line carries a token naming its entry, half and allocation
   logic [Entries-1:0][GenWidth-1:0] gen_q;
-  logic [Entries-1:0][1:0] owed_q;
+  logic [Entries-1:0] owed_q;
 
   function automatic token_t token(logic [GenWidth-1:0] gen, logic half, logic [IdxWidth-1:0] idx);
     return {gen, half, idx};
   endfunction
 
   always_comb begin
-    rd_beat = '0;
-    rd_beat.tag = RobIdxWidth'(beat_entry_i);
-    rd_beat.beat = beat_half_i;
-    rd_beat.last = !owed_q[beat_entry_i][!beat_half_i];
-    rd_beat.err = beat_err_i;
-    rd_beat.data = beat_data_i;
-    rd_beat.data[TokenWidth-1:0] = token(gen_q[beat_entry_i], beat_half_i, beat_entry_i);
+    rd_line = '0;
+    rd_line.tag = RobIdxWidth'(line_entry_i);
+    rd_line.err = line_err_i;
+    rd_line.data = line_data_i;
+    for (int unsigned half = 0; half < BeatsPerLine; half++) begin
+      rd_line.data[half*DataWidth+:TokenWidth] = token(gen_q[line_entry_i], half[0], line_entry_i);
+    end
   end
 
-  // Halves owed by the slice, per entry
+  // Lines owed by the slice, per entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q  <= '0;
       owed_q <= '0;
     end else begin
-      if (beat_valid_i) begin
-        owed_q[beat_entry_i][beat_half_i] <= 1'b0;
+      if (line_valid_i) begin
+        owed_q[line_entry_i] <= 1'b0;
       end
       if (alloc_i) begin
         gen_q[free_idx_o]  <= gen_q[free_idx_o] + 1'b1;
-        owed_q[free_idx_o] <= 2'b11;
+        owed_q[free_idx_o] <= 1'b1;
       end
     end
   end
@@ -157,8 +158,8 @@ module hyd_rob_prop #(
   owed_t tracked_left_q;
   logic tracked_last_q;
   owed_t ahead_q;
-  logic [1:0] tracked_arrived_q;
-  logic [1:0] tracked_err_q;
+  logic tracked_arrived_q;
+  logic [BeatsPerLine-1:0] tracked_err_q;
   logic start;
   logic tracked_pop;
   logic tracked_half;
@@ -179,7 +180,7 @@ module hyd_rob_prop #(
       tracked_left_q <= '0;
       tracked_last_q <= 1'b0;
       ahead_q <= '0;
-      tracked_arrived_q <= '0;
+      tracked_arrived_q <= 1'b0;
       tracked_err_q <= '0;
     end else if (start) begin
       tracking_q <= 1'b1;
@@ -192,12 +193,12 @@ module hyd_rob_prop #(
       tracked_left_q <= owed_t'(alloc_beats_i);
       tracked_last_q <= alloc_last_i;
       ahead_q <= beats_q[alloc_id_i] - owed_t'(pop && pop_id == alloc_id_i);
-      tracked_arrived_q <= '0;
+      tracked_arrived_q <= 1'b0;
       tracked_err_q <= '0;
     end else if (tracking_q) begin
-      if (beat_valid_i && beat_entry_i == tracked_idx_q && !tracked_arrived_q[beat_half_i]) begin
-        tracked_arrived_q[beat_half_i] <= 1'b1;
-        tracked_err_q[beat_half_i] <= beat_err_i;
+      if (line_valid_i && line_entry_i == tracked_idx_q && !tracked_arrived_q) begin
+        tracked_arrived_q <= 1'b1;
+        tracked_err_q <= line_err_i;
       end
       if (pop && pop_id == tracked_id_q && ahead_q != '0) begin
         ahead_q <= ahead_q - 1'b1;
@@ -214,7 +215,7 @@ module hyd_rob_prop #(
 
   // Checked conditions
   logic no_beats_owed;
-  logic no_halves_owed;
+  logic no_lines_owed;
   logic id_ok;
   logic early_ok;
   logic order_ok;
@@ -222,15 +223,26 @@ module hyd_rob_prop #(
   logic last_ok;
   logic reuse_ok;
   logic idle_ok;
+  logic live_ok;
+  logic release_ok;
 
   always_comb begin
-    no_beats_owed  = 1'b1;
-    no_halves_owed = 1'b1;
+    no_beats_owed = 1'b1;
     for (int unsigned id = 0; id < NumIds; id++) begin
       no_beats_owed &= beats_q[id] == '0;
     end
-    for (int unsigned e = 0; e < Entries; e++) begin
-      no_halves_owed &= owed_q[e] == '0;
+    no_lines_owed = owed_q == '0;
+  end
+
+  // Entries taken and not yet given back, as the AR stage counts them
+  localparam int unsigned LiveWidth = $clog2(Entries + 1) + 1;
+  logic [LiveWidth-1:0] live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      live_q <= live_q + LiveWidth'(alloc_i) - LiveWidth'(release_entry);
     end
   end
 
@@ -240,19 +252,23 @@ module hyd_rob_prop #(
       pop_token[IdxWidth-1:0] == tracked_idx_q) || tracked_pop;
   assign order_ok = !tracked_pop || (pop_token == token(
       tracked_gen_q, tracked_half, tracked_idx_q
-  ) && tracked_arrived_q[tracked_half]);
+  ) && tracked_arrived_q);
   assign resp_ok = !tracked_pop || r.resp == (tracked_err_q[tracked_half] ? RespSlverr : RespOkay);
   assign last_ok = !tracked_pop || r.last == (tracked_last_q && tracked_left_q == owed_t'(1));
-  assign reuse_ok = !free_valid_o || owed_q[free_idx_o] == '0;
-  assign idle_ok = idle == (no_beats_owed && no_halves_owed);
+  assign reuse_ok = !free_valid_o || !owed_q[free_idx_o];
+  assign idle_ok = idle == (no_beats_owed && no_lines_owed);
+  assign live_ok = live_q <= LiveWidth'(Entries) && (!idle || live_q == '0);
+  assign release_ok = !release_entry || live_q + LiveWidth'(line_valid_i) > LiveWidth'($countones(
+      owed_q
+  ));
 
   // Legal stimulus
   logic alloc_legal;
-  logic beat_legal;
+  logic line_legal;
 
   assign alloc_legal = !alloc_i || (free_valid_o && alloc_beats_i != '0 &&
       alloc_beats_i <= (OffsetWidth + 1)'(MaxBeats) && alloc_size_i <= 3'd5);
-  assign beat_legal = !beat_valid_i || owed_q[beat_entry_i][beat_half_i];
+  assign line_legal = !line_valid_i || owed_q[line_entry_i];
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -266,7 +282,7 @@ module hyd_rob_prop #(
     assume (rst_ni == !init_q);
     if (rst_ni) begin
       assume (alloc_legal);
-      assume (beat_legal);
+      assume (line_legal);
       assert (id_ok);
       assert (early_ok);
       assert (order_ok);
@@ -274,6 +290,8 @@ module hyd_rob_prop #(
       assert (last_ok);
       assert (reuse_ok);
       assert (idle_ok);
+      assert (live_ok);
+      assert (release_ok);
     end
   end
 `else
@@ -283,8 +301,8 @@ module hyd_rob_prop #(
 
   assume property (alloc_legal)
   else $error("allocation without a free entry or with an illegal burst");
-  assume property (beat_legal)
-  else $error("beat %0d of entry %0d is not owed", beat_half_i, beat_entry_i);
+  assume property (line_legal)
+  else $error("line of entry %0d is not owed", line_entry_i);
 
   assert property (pop |-> beats_q[pop_id] != '0 && r.id == ReqIdWidth'(pop_id))
   else $error("R beat of ID %0h owes nothing", r.id);
@@ -293,7 +311,7 @@ module hyd_rob_prop #(
   else $error("beat of entry %0d left ahead of its turn", tracked_idx_q);
   assert property (tracked_pop |-> pop_token == token(
       tracked_gen_q, tracked_half, tracked_idx_q
-  ) && tracked_arrived_q[tracked_half])
+  ) && tracked_arrived_q)
   else
     $error(
         "ID %0h returned %h, expected %h",
@@ -310,13 +328,17 @@ module hyd_rob_prop #(
     $error(
         "entry %0d returned RLAST %0b with %0d beats left", tracked_idx_q, r.last, tracked_left_q
     );
-  assert property (free_valid_o |-> owed_q[free_idx_o] == '0)
-  else $error("entry %0d offered while a beat is owed", free_idx_o);
-  assert property (idle == (no_beats_owed && no_halves_owed))
+  assert property (free_valid_o |-> !owed_q[free_idx_o])
+  else $error("entry %0d offered while its line is owed", free_idx_o);
+  assert property (idle == (no_beats_owed && no_lines_owed))
   else
-    $error(
-        "idle %0b with beats owed %0b and halves owed %0b", idle, !no_beats_owed, !no_halves_owed
-    );
+    $error("idle %0b with beats owed %0b and lines owed %0b", idle, !no_beats_owed, !no_lines_owed);
+  assert property (live_q <= LiveWidth'(Entries) && (!idle || live_q == '0))
+  else $error("%0d entries taken and not given back, idle %0b", live_q, idle);
+  assert property (release_entry |-> live_q + LiveWidth'(line_valid_i) > LiveWidth'($countones(
+      owed_q
+  )))
+  else $error("entry given back while every taken entry still owes its line");
 `endif
 
 endmodule

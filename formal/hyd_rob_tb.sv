@@ -1,4 +1,4 @@
-// Random pieces, beats and R backpressure through the reorder buffer properties
+// Random pieces, lines and R backpressure through the reorder buffer properties
 module hyd_rob_tb;
   import hyd_pkg::*;
 
@@ -18,16 +18,15 @@ module hyd_rob_tb;
   logic [LineOffsetWidth-1:0] alloc_wrap;
   logic [LineOffsetWidth:0] alloc_beats;
   logic alloc_last;
-  logic beat_valid;
-  logic [IdxWidth-1:0] beat_entry;
-  logic beat_half;
-  logic beat_err;
-  logic [DataWidth-1:0] beat_data;
+  logic line_valid;
+  logic [IdxWidth-1:0] line_entry;
+  logic [BeatsPerLine-1:0] line_err;
+  logic [LineDataWidth-1:0] line_data;
   logic r_ready;
   logic track;
   logic free_valid;
   logic [IdxWidth-1:0] free_idx;
-  logic [Entries-1:0][1:0] owed;
+  logic [Entries-1:0] owed;
   logic r_valid;
 
   hyd_rob_prop #(
@@ -44,11 +43,10 @@ module hyd_rob_tb;
       .alloc_wrap_i  (alloc_wrap),
       .alloc_beats_i (alloc_beats),
       .alloc_last_i  (alloc_last),
-      .beat_valid_i  (beat_valid),
-      .beat_entry_i  (beat_entry),
-      .beat_half_i   (beat_half),
-      .beat_err_i    (beat_err),
-      .beat_data_i   (beat_data),
+      .line_valid_i  (line_valid),
+      .line_entry_i  (line_entry),
+      .line_err_i    (line_err),
+      .line_data_i   (line_data),
       .r_ready_i     (r_ready),
       .track_i       (track),
       .free_valid_o  (free_valid),
@@ -79,22 +77,20 @@ module hyd_rob_tb;
     alloc_last  = 1'($urandom);
   endtask
 
-  // Any owed half of any entry, picked from a random start
-  task automatic draw_beat(int unsigned percent);
+  // The line of any entry that owes one, picked from a random start
+  task automatic draw_line(int unsigned percent);
     int unsigned first;
-    beat_valid = 1'b0;
-    beat_entry = '0;
-    beat_half  = 1'b0;
+    line_valid = 1'b0;
+    line_entry = '0;
     if (($urandom % 100) >= percent) begin
       return;
     end
-    first = $urandom % (2 * Entries);
-    for (int unsigned step = 0; step < 2 * Entries; step++) begin
-      int unsigned pick = (first + step) % (2 * Entries);
-      if (owed[pick/2][pick%2]) begin
-        beat_valid = 1'b1;
-        beat_entry = IdxWidth'(pick / 2);
-        beat_half  = 1'(pick % 2);
+    first = $urandom % Entries;
+    for (int unsigned step = 0; step < Entries; step++) begin
+      int unsigned pick = (first + step) % Entries;
+      if (owed[pick]) begin
+        line_valid = 1'b1;
+        line_entry = IdxWidth'(pick);
         break;
       end
     end
@@ -102,10 +98,10 @@ module hyd_rob_tb;
 
   // Stimulus
   int unsigned pieces;
-  int unsigned beats;
+  int unsigned lines;
   int unsigned pops;
   int unsigned alloc_percent;
-  int unsigned beat_percent;
+  int unsigned line_percent;
   int unsigned ready_percent;
 
   initial begin
@@ -117,15 +113,14 @@ module hyd_rob_tb;
     alloc_wrap = '0;
     alloc_beats = '0;
     alloc_last = 1'b0;
-    beat_valid = 1'b0;
-    beat_entry = '0;
-    beat_half = 1'b0;
-    beat_err = 1'b0;
-    beat_data = '0;
+    line_valid = 1'b0;
+    line_entry = '0;
+    line_err = '0;
+    line_data = '0;
     r_ready = 1'b0;
     track = 1'b0;
     pieces = 0;
-    beats = 0;
+    lines = 0;
     pops = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -133,20 +128,22 @@ module hyd_rob_tb;
     // Rates change by phase, so the buffer runs full, runs dry and backs up on R
     for (int unsigned phase = 0; phase < NumPhases; phase++) begin
       alloc_percent = 5 + ($urandom % 96);
-      beat_percent  = 5 + ($urandom % 96);
+      line_percent  = 5 + ($urandom % 96);
       ready_percent = ($urandom % 4 == 0) ? 100 : 5 + ($urandom % 96);
       for (int unsigned cycle = 0; cycle < PhaseCycles; cycle++) begin
         draw_piece();
         alloc = free_valid && ($urandom % 100) < alloc_percent;
-        draw_beat(beat_percent);
-        beat_err = ($urandom % 8) == 0;
-        for (int word = 0; word < DataWidth / 32; word++) begin
-          beat_data[word*32+:32] = $urandom;
+        draw_line(line_percent);
+        for (int half = 0; half < BeatsPerLine; half++) begin
+          line_err[half] = ($urandom % 8) == 0;
+        end
+        for (int word = 0; word < LineDataWidth / 32; word++) begin
+          line_data[word*32+:32] = $urandom;
         end
         r_ready = ($urandom % 100) < ready_percent;
         track   = ($urandom % 3) == 0;
         pieces += alloc;
-        beats += beat_valid;
+        lines += line_valid;
         pops += r_valid && r_ready;
         @(negedge clk);
       end
@@ -156,16 +153,16 @@ module hyd_rob_tb;
     alloc   = 1'b0;
     r_ready = 1'b1;
     for (int unsigned cycle = 0; cycle < 4 * Entries * MaxBeats; cycle++) begin
-      draw_beat(100);
+      draw_line(100);
       pops += r_valid && r_ready;
       @(negedge clk);
     end
-    beat_valid = 1'b0;
+    line_valid = 1'b0;
     repeat (4) @(negedge clk);
     if (!u_prop.idle) begin
       $error("reorder buffer not idle after the drain");
     end
-    $display("%0d pieces, %0d beats in, %0d beats out", pieces, beats, pops);
+    $display("%0d pieces, %0d lines in, %0d beats out", pieces, lines, pops);
     $display("PASS rob_properties");
     $finish;
   end

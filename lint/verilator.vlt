@@ -59,8 +59,5 @@ lint_off -rule PINCONNECTEMPTY -file "*"
 // this counts as a synchronous use of the reset flop.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/hyd_rst_sync.sv"
 
-// The reorder buffer orders R by allocation, so it does not read the age a read beat carries.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/port/hyd_port_rob.sv" -match "Bits of signal are not used: 'rd_beat_i'*"
-
 // A parked read keeps only the fields that its line request needs again.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/port/hyd_port_park.sv" -match "Bits of signal are not used: 'alloc_req_i'*"

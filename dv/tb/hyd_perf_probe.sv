@@ -243,14 +243,14 @@ module hyd_perf_probe #(
   end
 endmodule
 
-// Requester port: read line requests leaving, read beats arriving
+// Requester port: read line requests leaving, read lines arriving
 module hyd_perf_port_probe (
     input logic                   clk_i,
     input logic                   rst_ni,
     input logic                   request_i,
     input hyd_pkg::hyd_line_req_t request_req_i,
-    input logic                   beat_i,
-    input hyd_pkg::hyd_rd_beat_t  beat_data_i
+    input logic                   line_i,
+    input hyd_pkg::hyd_rd_line_t  line_data_i
 );
   // The port learns its own number from its first line request
   int port = -1;
@@ -261,7 +261,7 @@ module hyd_perf_port_probe (
       if (request_i && !request_req_i.write) begin
         hyd_perf_probe_pkg::read_leaves_port(port, request_req_i.tag, request_req_i.line);
       end
-      if (beat_i && port >= 0) hyd_perf_probe_pkg::read_reaches_port(port, beat_data_i.tag);
+      if (line_i && port >= 0) hyd_perf_probe_pkg::read_reaches_port(port, line_data_i.tag);
     end
   end
 endmodule
@@ -354,8 +354,8 @@ bind hyd_port hyd_perf_port_probe u_perf_port_probe (
     .rst_ni       (rst_ni),
     .request_i    (line_req_valid_o),
     .request_req_i(line_req_o),
-    .beat_i       (rd_beat_valid_i),
-    .beat_data_i  (rd_beat_i)
+    .line_i       (rd_line_valid_i),
+    .line_data_i  (rd_line_i)
 );
 
 bind hyd_slice hyd_perf_slice_probe #(

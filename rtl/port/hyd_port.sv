@@ -22,8 +22,8 @@ module hyd_port #(
     output logic line_req_valid_o,
     output hyd_pkg::hyd_line_req_t line_req_o,
     input logic [Cfg.NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] credit_i,
-    input logic rd_beat_valid_i,
-    input hyd_pkg::hyd_rd_beat_t rd_beat_i,
+    input logic rd_line_valid_i,
+    input hyd_pkg::hyd_rd_line_t rd_line_i,
     input logic [Cfg.NumSlices-1:0] ack_valid_i,
     input hyd_pkg::hyd_wr_ack_t [Cfg.NumSlices-1:0] ack_i,
     output logic idle_o
@@ -70,7 +70,7 @@ module hyd_port #(
   logic ar_ready;
   logic rob_free_valid;
   logic [RobIdxBits-1:0] rob_free_idx;
-  logic [1:0] rob_release_count;
+  logic rob_release;
   logic rob_alloc;
   logic [ReqIdWidth-1:0] rob_alloc_id;
   logic [LineOffsetWidth-1:0] rob_alloc_offset;
@@ -112,7 +112,7 @@ module hyd_port #(
       .default_part_i(reg_cfg_i.default_part[PortId]),
       .rob_free_valid_i(rob_free_valid),
       .rob_free_idx_i(rob_free_idx),
-      .rob_release_count_i(rob_release_count),
+      .rob_release_i(rob_release),
       .rob_alloc_o(rob_alloc),
       .rob_alloc_id_o(rob_alloc_id),
       .rob_alloc_offset_o(rob_alloc_offset),
@@ -143,7 +143,7 @@ module hyd_port #(
       .rst_ni(rst_ni),
       .free_valid_o(rob_free_valid),
       .free_idx_o(rob_free_idx),
-      .release_count_o(rob_release_count),
+      .release_o(rob_release),
       .alloc_i(rob_alloc),
       .alloc_id_i(rob_alloc_id),
       .alloc_offset_i(rob_alloc_offset),
@@ -151,8 +151,8 @@ module hyd_port #(
       .alloc_wrap_i(rob_alloc_wrap),
       .alloc_beats_i(rob_alloc_beats),
       .alloc_last_i(rob_alloc_last),
-      .rd_beat_valid_i(rd_beat_valid_i),
-      .rd_beat_i(rd_beat_i),
+      .rd_line_valid_i(rd_line_valid_i),
+      .rd_line_i(rd_line_i),
       .r_valid_o(r_valid),
       .r_o(r_beat),
       .r_ready_i(axi_req_i.r_ready),
@@ -175,8 +175,8 @@ module hyd_port #(
       .alloc_idx_i(rob_free_idx),
       .alloc_req_i(emit_req),
       .entry_id_i(rob_entry_id),
-      .rd_beat_valid_i(rd_beat_valid_i),
-      .rd_beat_tag_i(rd_beat_i.tag),
+      .rd_line_valid_i(rd_line_valid_i),
+      .rd_line_tag_i(rd_line_i.tag),
       .unpark_valid_o(unpark_valid),
       .unpark_req_o(unpark_req),
       .unpark_take_i(unpark_take)

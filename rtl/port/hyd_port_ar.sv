@@ -26,7 +26,7 @@ module hyd_port_ar #(
     input logic [hyd_pkg::PartIdWidth-1:0] default_part_i,
     input logic rob_free_valid_i,
     input logic [$clog2(Cfg.RobEntries)-1:0] rob_free_idx_i,
-    input logic [1:0] rob_release_count_i,
+    input logic rob_release_i,
     output logic rob_alloc_o,
     output logic [hyd_pkg::ReqIdWidth-1:0] rob_alloc_id_o,
     output logic [hyd_pkg::LineOffsetWidth-1:0] rob_alloc_offset_o,
@@ -188,7 +188,7 @@ module hyd_port_ar #(
   logic signed [RoomWidth-1:0] room_next;
 
   always_comb begin
-    room_next = room_q + RoomWidth'(rob_release_count_i);
+    room_next = room_q + RoomWidth'(rob_release_i);
     if (ar_handshake) begin
       room_next = room_next - RoomWidth'(ar_pieces);
     end

@@ -1,8 +1,8 @@
 // Same-ID parking of reads to one line
 //
 // The slice may serve reads out of order, so a read whose ARID already has an
-// older read outstanding to the same line waits here until that read's first
-// beat has arrived, and only then goes to its slice. Each (ARID, line) keeps a
+// older read outstanding to the same line waits here until that read's line has
+// arrived, and only then goes to its slice. Each (ARID, line) keeps a
 // tail entry, and a new read parks on the tail, so parked reads form a chain in
 // AR order. Released reads are offered to the splitter's slots one at a time.
 module hyd_port_park #(
@@ -20,8 +20,8 @@ module hyd_port_park #(
     input logic [$clog2(Cfg.RobEntries)-1:0] alloc_idx_i,
     input hyd_pkg::hyd_line_req_t alloc_req_i,
     input logic [Cfg.RobEntries-1:0][hyd_pkg::ReqIdWidth-1:0] entry_id_i,
-    input logic rd_beat_valid_i,
-    input logic [hyd_pkg::RobIdxWidth-1:0] rd_beat_tag_i,
+    input logic rd_line_valid_i,
+    input logic [hyd_pkg::RobIdxWidth-1:0] rd_line_tag_i,
     output logic unpark_valid_o,
     output hyd_pkg::hyd_line_req_t unpark_req_o,
     input logic unpark_take_i
@@ -43,7 +43,7 @@ module hyd_port_park #(
   } parked_req_t;
 
   // Entry state. It stays after the reorder entry frees, which is harmless:
-  // a freed entry has had both beats, so it never makes a read park.
+  // a freed entry has had its line, so it never makes a read park.
   logic [Entries-1:0][LineAddrWidth-1:0] line_q;
   logic [Entries-1:0] tail_q;
   logic [Entries-1:0] arrived_q;
@@ -52,12 +52,10 @@ module hyd_port_park #(
   logic [Entries-1:0] pending_q;
   parked_req_t [Entries-1:0] fields_q;
 
-  // First beat of an entry in this cycle
-  logic [IdxWidth-1:0] beat_idx;
-  logic first_beat;
+  // Line of an entry in this cycle
+  logic [IdxWidth-1:0] line_idx;
 
-  assign beat_idx   = rd_beat_tag_i[IdxWidth-1:0];
-  assign first_beat = rd_beat_valid_i && !arrived_q[beat_idx];
+  assign line_idx = rd_line_tag_i[IdxWidth-1:0];
 
   // Match against the tails, beside the window match
   logic [Entries-1:0] other_match;
@@ -90,14 +88,14 @@ module hyd_port_park #(
     end
   end
 
-  assign park_o = blocked && !(first_beat && (beat_idx == blocker));
+  assign park_o = blocked && !(rd_line_valid_i && (line_idx == blocker));
 
   // Entry updates
   logic [Entries-1:0] release_entry;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      release_entry[e] = parked_q[e] && first_beat && (blocker_q[e] == beat_idx);
+      release_entry[e] = parked_q[e] && rd_line_valid_i && (blocker_q[e] == line_idx);
     end
   end
 
@@ -142,8 +140,8 @@ module hyd_port_park #(
       offer_valid_q <= 1'b0;
       offer_idx_q <= '0;
     end else begin
-      if (rd_beat_valid_i) begin
-        arrived_q[beat_idx] <= 1'b1;
+      if (rd_line_valid_i) begin
+        arrived_q[line_idx] <= 1'b1;
       end
 
       for (int unsigned e = 0; e < Entries; e++) begin
@@ -225,8 +223,10 @@ module hyd_port_park #(
   else $error("hyd_port_park: entry reused while parked or waiting to be sent");
   assert property (park_o && alloc_i |-> blocker != alloc_idx_i)
   else $error("hyd_port_park: read parked on itself");
-  assert property (rd_beat_valid_i |-> !parked_q[beat_idx] && !pending_q[beat_idx])
-  else $error("hyd_port_park: beat for a read that was never sent");
+  assert property (rd_line_valid_i |-> !parked_q[line_idx] && !pending_q[line_idx])
+  else $error("hyd_port_park: line for a read that was never sent");
+  assert property (rd_line_valid_i |-> !arrived_q[line_idx])
+  else $error("hyd_port_park: second line for one read");
   assert property (unpark_take_i |-> offer_valid_q)
   else $error("hyd_port_park: released read taken while none is offered");
   assert property (offer_valid_q && !unpark_take_i |=> offer_valid_q && $stable(offer_idx_q))

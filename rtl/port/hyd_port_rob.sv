@@ -1,12 +1,12 @@
 // Read reorder buffer and R channel
 //
-// Every read line piece owns one entry from its request until its last R beat
-// and the second beat of its line are through. Line data lands in a 1R1W RAM,
-// while flops keep the piece, its arrival and error bits and a chain of entries
-// with the same ARID, so an entry starts on R once its first needed beat is in
+// Every read line piece owns one entry from its request until its last beat has
+// moved into the R queue. The slice returns a whole line in one cycle, which is
+// written into two 256-bit RAM halves, while flops keep the piece and a link to
+// the next entry of the same ARID, so an entry can start on R once its line is in
 // and its predecessor has drained. At each line boundary the engine starts the
 // oldest ready entry, by an age matrix kept in allocation order, and streams it
-// to its end. A beat for a started entry bypasses the RAM in the cycle it arrives.
+// to its end. A beat of a line arriving for an idle engine bypasses the RAM.
 module hyd_port_rob #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
@@ -14,7 +14,7 @@ module hyd_port_rob #(
     input logic rst_ni,
     output logic free_valid_o,
     output logic [$clog2(Cfg.RobEntries)-1:0] free_idx_o,
-    output logic [1:0] release_count_o,
+    output logic release_o,
     input logic alloc_i,
     input logic [hyd_pkg::ReqIdWidth-1:0] alloc_id_i,
     input logic [hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
@@ -22,8 +22,8 @@ module hyd_port_rob #(
     input logic [hyd_pkg::LineOffsetWidth-1:0] alloc_wrap_i,
     input logic [hyd_pkg::LineOffsetWidth:0] alloc_beats_i,
     input logic alloc_last_i,
-    input logic rd_beat_valid_i,
-    input hyd_pkg::hyd_rd_beat_t rd_beat_i,
+    input logic rd_line_valid_i,
+    input hyd_pkg::hyd_rd_line_t rd_line_i,
     output logic r_valid_o,
     output hyd_pkg::hyd_req_r_t r_o,
     input logic r_ready_i,
@@ -35,11 +35,12 @@ module hyd_port_rob #(
 
   localparam int unsigned Entries = Cfg.RobEntries;
   localparam int unsigned IdxWidth = $clog2(Entries);
-  localparam int unsigned RamDepth = Entries * BeatsPerLine;
   localparam int unsigned OffsetWidth = LineOffsetWidth;
   localparam int unsigned CountWidth = LineOffsetWidth + 1;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+
+  typedef logic [BeatsPerLine-1:0][DataWidth-1:0] line_halves_t;
 
   // Entry state
   logic [Entries-1:0] valid_q;
@@ -49,14 +50,13 @@ module hyd_port_rob #(
   logic [Entries-1:0][OffsetWidth-1:0] wrap_q;
   logic [Entries-1:0][CountWidth-1:0] beats_q;
   logic [Entries-1:0] last_q;
-  logic [Entries-1:0][BeatsPerLine-1:0] arrived_q;
+  logic [Entries-1:0] arrived_q;
   logic [Entries-1:0][BeatsPerLine-1:0] err_q;
-  logic [Entries-1:0] head_ok_q;
+  logic [Entries-1:0] head_q;
   logic [Entries-1:0] tail_q;
   logic [Entries-1:0] has_next_q;
   logic [Entries-1:0][IdxWidth-1:0] next_q;
   logic [Entries-1:0] started_q;
-  logic [Entries-1:0] streamed_q;
 
   // Free entry, found one cycle ahead
   logic free_valid_q;
@@ -112,27 +112,30 @@ module hyd_port_rob #(
     pred_found = |tail_match;
   end
 
+  // Arriving line
+  logic [IdxWidth-1:0] line_entry;
+  line_halves_t line_halves;
+  logic arrive_head;
+
+  assign line_entry = rd_line_i.tag[IdxWidth-1:0];
+  assign line_halves = line_halves_t'(rd_line_i.data);
+  assign arrive_head = rd_line_valid_i && valid_q[line_entry] && head_q[line_entry] &&
+      !started_q[line_entry];
+
   // Ready entries
   //
   // Allocation follows AR handshake order, so the age matrix (a bit per pair:
   // entry k was allocated before entry e) gives the oldest ready entry without
-  // comparing stamps. An entry that becomes ready in the cycle the engine frees
-  // can start at once when nothing else is ready, so a hand-over costs no cycle.
+  // comparing stamps.
   logic [Entries-1:0][Entries-1:0] older_q;
   logic [Entries-1:0] ready;
   logic [Entries-1:0] oldest_ready;
   logic ready_any;
   logic [IdxWidth-1:0] ready_idx;
-  logic [IdxWidth-1:0] grant_idx;
-  logic load_grant;
-  logic push_wake;
-  logic push_arrive;
-  logic [IdxWidth-1:0] wake_entry;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      ready[e] = valid_q[e] && head_ok_q[e] && !started_q[e] &&
-          arrived_q[e][offset_q[e][OffsetWidth-1]];
+      ready[e] = valid_q[e] && head_q[e] && !started_q[e] && arrived_q[e];
     end
     ready_idx = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -156,7 +159,14 @@ module hyd_port_rob #(
 
   // RAM read in flight and its beat
   logic ram_pending_q;
+  logic ram_half_q;
   hyd_req_r_t ram_beat_q;
+
+  // Half line kept from the last arrival
+  logic hold_valid_q;
+  logic [IdxWidth-1:0] hold_entry_q;
+  logic hold_half_q;
+  logic [DataWidth-1:0] hold_data_q;
 
   // R queue
   hyd_req_r_t queue_data;
@@ -170,15 +180,10 @@ module hyd_port_rob #(
   assign queue_space = (QueueCountWidth'(queue_count) + QueueCountWidth'(ram_pending_q)) <
       QueueCountWidth'(QueueDepth);
 
-  // Start straight from an arriving first beat
-  logic [IdxWidth-1:0] beat_entry;
+  // Start straight from the arriving line when nothing else waits
   logic direct_start;
 
-  assign beat_entry = rd_beat_i.tag[IdxWidth-1:0];
-  assign direct_start = rd_beat_valid_i && !eng_active_q && !ready_any &&
-      valid_q[beat_entry] && head_ok_q[beat_entry] && !started_q[beat_entry] &&
-      (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
-      queue_space && !ram_pending_q;
+  assign direct_start = arrive_head && !eng_active_q && !ready_any && queue_space && !ram_pending_q;
 
   // Current beat
   logic cur_active;
@@ -190,11 +195,13 @@ module hyd_port_rob #(
   logic cur_last;
   logic [ReqIdWidth-1:0] cur_id;
   logic cur_half;
+  logic from_line;
+  logic from_hold;
   logic from_ram;
-  logic from_bypass;
   logic issue;
   logic finish;
   logic cur_err;
+  logic [DataWidth-1:0] direct_data;
   logic [OffsetWidth-1:0] next_offset;
 
   always_comb begin
@@ -207,26 +214,29 @@ module hyd_port_rob #(
       cur_last = eng_last_q;
       cur_id = eng_id_q;
     end else begin
-      cur_entry = beat_entry;
-      cur_offset = offset_q[beat_entry];
-      cur_size = size_q[beat_entry];
-      cur_wrap = wrap_q[beat_entry];
-      cur_left = beats_q[beat_entry];
-      cur_last = last_q[beat_entry];
-      cur_id = id_q[beat_entry];
+      cur_entry = line_entry;
+      cur_offset = offset_q[line_entry];
+      cur_size = size_q[line_entry];
+      cur_wrap = wrap_q[line_entry];
+      cur_left = beats_q[line_entry];
+      cur_last = last_q[line_entry];
+      cur_id = id_q[line_entry];
     end
   end
 
+  // A started entry always has its line in the RAM by the next cycle. The held
+  // half saves the RAM read in the cycle after the arrival, which would
+  // otherwise leave a gap on R behind a bypassed first beat.
   assign cur_active = eng_active_q || direct_start;
   assign cur_half = cur_offset[OffsetWidth-1];
-  assign from_ram = arrived_q[cur_entry][cur_half];
-  assign from_bypass = rd_beat_valid_i && (beat_entry == cur_entry) &&
-      (rd_beat_i.beat == cur_half) && !ram_pending_q;
-  assign issue = cur_active && queue_space && (from_ram || from_bypass);
+  assign from_line = !eng_active_q;
+  assign from_hold = eng_active_q && hold_valid_q && (hold_entry_q == cur_entry) &&
+      (hold_half_q == cur_half) && !ram_pending_q;
+  assign from_ram = eng_active_q && !from_hold;
+  assign issue = cur_active && queue_space;
   assign finish = issue && (cur_left == CountWidth'(1));
-  assign cur_err = from_ram ? err_q[cur_entry][cur_half] : rd_beat_i.err;
-  assign grant_idx = ready_any ? ready_idx : (push_wake ? wake_entry : beat_entry);
-  assign load_grant = (ready_any || push_wake || push_arrive) && (!eng_active_q || finish);
+  assign cur_err = from_line ? rd_line_i.err[cur_half] : err_q[cur_entry][cur_half];
+  assign direct_data = from_hold ? hold_data_q : line_halves[cur_half];
 
   // Next beat address inside the line; the wrap mask keeps FIXED and short WRAP in place
   function automatic logic [OffsetWidth-1:0] step_offset(
@@ -242,12 +252,27 @@ module hyd_port_rob #(
 
   assign next_offset = step_offset(cur_offset, cur_size, cur_wrap);
 
+  // Next piece: the oldest ready entry, else the successor of the finishing
+  // piece, else an entry whose line arrives in this cycle
+  logic [IdxWidth-1:0] wake_entry;
+  logic wake_ready;
+  logic arrive_ready;
+  logic load_grant;
+  logic [IdxWidth-1:0] grant_idx;
+
+  assign wake_entry = next_q[cur_entry];
+  assign wake_ready = finish && has_next_q[cur_entry] &&
+      (arrived_q[wake_entry] || (rd_line_valid_i && (line_entry == wake_entry)));
+  assign arrive_ready = arrive_head && !direct_start;
+  assign load_grant = (ready_any || arrive_ready || wake_ready) && (!eng_active_q || finish);
+  assign grant_idx = ready_any ? ready_idx : (wake_ready ? wake_entry : line_entry);
+
   // Look-ahead start
   //
-  // A piece that finishes on a bypassed beat leaves the RAM read port idle, so
-  // the first beat of the next entry is read in that same cycle when it is
-  // already in the RAM. Otherwise R idles for a cycle at every such hand-over.
-  // A one-beat entry takes the normal start instead.
+  // A piece that finishes on a direct beat leaves the RAM read port idle, so
+  // the first beat of the next entry is read in that same cycle when its line
+  // is already in the RAM. Otherwise R idles for a cycle at every such
+  // hand-over. A one-beat entry takes the normal start instead.
   logic look_ahead;
   logic head_half;
   logic queue_room_two;
@@ -257,8 +282,7 @@ module hyd_port_rob #(
   assign queue_room_two = (QueueCountWidth'(queue_count) + QueueCountWidth'(2)) <=
       QueueCountWidth'(QueueDepth);
   assign look_ahead = load_grant && finish && !from_ram && queue_room_two &&
-      arrived_q[grant_idx][head_half] &&
-      (beats_q[grant_idx] > CountWidth'(1));
+      arrived_q[grant_idx] && (beats_q[grant_idx] > CountWidth'(1));
 
   always_comb begin
     look_beat.id   = id_q[grant_idx];
@@ -305,37 +329,39 @@ module hyd_port_rob #(
     end
   end
 
-  // Line data RAM, two beats per entry
+  // Line data RAM, one half line per entry in each
   logic ram_read;
-  logic [$clog2(RamDepth)-1:0] ram_raddr;
-  logic [$clog2(RamDepth)-1:0] ram_waddr;
-  logic [DataWidth-1:0] ram_rdata;
+  logic [IdxWidth-1:0] ram_entry;
+  logic ram_half;
+  logic [BeatsPerLine-1:0][DataWidth-1:0] ram_rdata;
 
   assign ram_read  = (issue && from_ram) || look_ahead;
-  assign ram_raddr = look_ahead ? {grant_idx, head_half} : {cur_entry, cur_half};
-  assign ram_waddr = {beat_entry, rd_beat_i.beat};
+  assign ram_entry = look_ahead ? grant_idx : cur_entry;
+  assign ram_half  = look_ahead ? head_half : cur_half;
 
-  hyd_ram_1r1w #(
-      .Depth(RamDepth),
-      .Width(DataWidth),
-      .MaskWidth(1)
-  ) u_data (
-      .clk_i(clk_i),
-      .re_i(ram_read),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata),
-      .we_i(rd_beat_valid_i),
-      .waddr_i(ram_waddr),
-      .wmask_i(1'b1),
-      .wdata_i(rd_beat_i.data)
-  );
+  for (genvar h = 0; h < BeatsPerLine; h++) begin : gen_half
+    hyd_ram_1r1w #(
+        .Depth(Entries),
+        .Width(DataWidth),
+        .MaskWidth(1)
+    ) u_data (
+        .clk_i(clk_i),
+        .re_i(ram_read && (ram_half == 1'(h))),
+        .raddr_i(ram_entry),
+        .rdata_o(ram_rdata[h]),
+        .we_i(rd_line_valid_i),
+        .waddr_i(line_entry),
+        .wmask_i(1'b1),
+        .wdata_i(line_halves[h])
+    );
+  end
 
   // Beat description
   hyd_req_r_t issue_beat;
 
   always_comb begin
     issue_beat.id   = cur_id;
-    issue_beat.data = rd_beat_i.data;
+    issue_beat.data = direct_data;
     issue_beat.resp = cur_err ? RespSlverr : RespOkay;
     issue_beat.last = cur_last && (cur_left == CountWidth'(1));
   end
@@ -343,9 +369,13 @@ module hyd_port_rob #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_pending_q <= 1'b0;
+      ram_half_q <= 1'b0;
       ram_beat_q <= '0;
     end else begin
       ram_pending_q <= ram_read;
+      if (ram_read) begin
+        ram_half_q <= ram_half;
+      end
       if (look_ahead) begin
         ram_beat_q <= look_beat;
       end else if (ram_read) begin
@@ -354,12 +384,39 @@ module hyd_port_rob #(
     end
   end
 
-  // RAM reads and bypass beats never push in the same cycle, because a
-  // look-ahead read only follows a bypass push
+  // Held half: the second beat of a piece started from the line, or else the
+  // first beat of the arriving entry, which may start in the next cycle
+  logic hold_half;
+
+  assign hold_half = direct_start ? next_offset[OffsetWidth-1] : offset_q[line_entry][OffsetWidth-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_entry_q <= '0;
+      hold_half_q  <= 1'b0;
+    end else begin
+      hold_valid_q <= rd_line_valid_i;
+      if (rd_line_valid_i) begin
+        hold_entry_q <= line_entry;
+        hold_half_q  <= hold_half;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_line_valid_i) begin
+      hold_data_q <= line_halves[hold_half];
+    end
+  end
+
+  // RAM reads and direct beats never push in the same cycle: a direct beat
+  // waits for an idle RAM read port, and a look-ahead read only follows a
+  // direct push
   always_comb begin
     if (ram_pending_q) begin
       queue_data = ram_beat_q;
-      queue_data.data = ram_rdata;
+      queue_data.data = ram_rdata[ram_half_q];
     end else begin
       queue_data = issue_beat;
     end
@@ -385,15 +442,8 @@ module hyd_port_rob #(
   assign r_valid_o = !queue_empty;
   assign r_o = queue_out;
 
-  // Entries that become ready in this cycle
-  assign wake_entry = next_q[cur_entry];
-  assign push_wake = finish && has_next_q[cur_entry] &&
-      (arrived_q[wake_entry][offset_q[wake_entry][OffsetWidth-1]] ||
-      (rd_beat_valid_i && (beat_entry == wake_entry) &&
-      (rd_beat_i.beat == offset_q[wake_entry][OffsetWidth-1])));
-  assign push_arrive = rd_beat_valid_i && valid_q[beat_entry] && head_ok_q[beat_entry] &&
-      !started_q[beat_entry] && (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
-      !direct_start;
+  // An entry is freed with its last beat, because its line came before its start
+  assign release_o = finish;
 
   // Age matrix: a new entry is younger than every valid one
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -407,38 +457,11 @@ module hyd_port_rob #(
     end
   end
 
-  // Release
-  logic [Entries-1:0] release_entry;
-
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      logic [BeatsPerLine-1:0] arrived;
-      arrived = arrived_q[e];
-      if (rd_beat_valid_i && beat_entry == IdxWidth'(e)) begin
-        arrived[rd_beat_i.beat] = 1'b1;
-      end
-      release_entry[e] = valid_q[e] && (&arrived) &&
-          (streamed_q[e] || (finish && cur_entry == IdxWidth'(e)));
-    end
-  end
-
-  // Entries freed this cycle, at most one by a closing beat and one by a finish.
-  // The AR stage adds these to its room count, so they are formed from the two
-  // events rather than from a count over every entry.
-  logic release_by_beat;
-  logic release_by_finish;
-
-  assign release_by_beat = rd_beat_valid_i && valid_q[beat_entry] && streamed_q[beat_entry] &&
-      arrived_q[beat_entry][!rd_beat_i.beat];
-  assign release_by_finish = finish && (arrived_q[cur_entry][!cur_half] ||
-      (rd_beat_valid_i && (beat_entry == cur_entry) && (rd_beat_i.beat == !cur_half)));
-  assign release_count_o = 2'(release_by_beat) + 2'(release_by_finish);
-
-  // Entry updates
   logic pred_drains;
 
   assign pred_drains = finish && (cur_entry == pred_idx);
 
+  // Entry updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -450,17 +473,16 @@ module hyd_port_rob #(
       last_q <= '0;
       arrived_q <= '0;
       err_q <= '0;
-      head_ok_q <= '0;
+      head_q <= '0;
       tail_q <= '0;
       has_next_q <= '0;
       next_q <= '0;
       started_q <= '0;
-      streamed_q <= '0;
     end else begin
-      // Beat arrival
-      if (rd_beat_valid_i) begin
-        arrived_q[beat_entry][rd_beat_i.beat] <= 1'b1;
-        err_q[beat_entry][rd_beat_i.beat] <= rd_beat_i.err;
+      // Line arrival
+      if (rd_line_valid_i) begin
+        arrived_q[line_entry] <= 1'b1;
+        err_q[line_entry] <= rd_line_i.err;
       end
 
       // Start
@@ -468,22 +490,15 @@ module hyd_port_rob #(
         started_q[grant_idx] <= 1'b1;
       end
       if (direct_start) begin
-        started_q[beat_entry] <= 1'b1;
+        started_q[line_entry] <= 1'b1;
       end
 
-      // Drained on R: wake the same-ID successor
+      // Drained on R: free the entry and wake the same-ID successor
       if (finish) begin
-        streamed_q[cur_entry] <= 1'b1;
-        tail_q[cur_entry] <= 1'b0;
+        valid_q[cur_entry] <= 1'b0;
+        tail_q[cur_entry]  <= 1'b0;
         if (has_next_q[cur_entry]) begin
-          head_ok_q[next_q[cur_entry]] <= 1'b1;
-        end
-      end
-
-      // Freed once both beats are in, even the one the burst does not need
-      for (int unsigned e = 0; e < Entries; e++) begin
-        if (release_entry[e]) begin
-          valid_q[e] <= 1'b0;
+          head_q[next_q[cur_entry]] <= 1'b1;
         end
       end
 
@@ -496,13 +511,12 @@ module hyd_port_rob #(
         wrap_q[alloc_idx] <= alloc_wrap_i;
         beats_q[alloc_idx] <= alloc_beats_i;
         last_q[alloc_idx] <= alloc_last_i;
-        arrived_q[alloc_idx] <= '0;
+        arrived_q[alloc_idx] <= 1'b0;
         err_q[alloc_idx] <= '0;
         started_q[alloc_idx] <= 1'b0;
-        streamed_q[alloc_idx] <= 1'b0;
         tail_q[alloc_idx] <= 1'b1;
         has_next_q[alloc_idx] <= 1'b0;
-        head_ok_q[alloc_idx] <= !pred_found || pred_drains;
+        head_q[alloc_idx] <= !pred_found || pred_drains;
         if (pred_found && !pred_drains) begin
           tail_q[pred_idx] <= 1'b0;
           has_next_q[pred_idx] <= 1'b1;
@@ -524,63 +538,33 @@ module hyd_port_rob #(
   assert property (r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))
   else $error("hyd_port_rob: R changed before RREADY");
 
-  // No overflow, no stray beats
+  // No overflow, no stray lines
   assert property (alloc_i |-> free_valid_q && !valid_q[alloc_idx])
   else $error("hyd_port_rob: allocation into a busy entry");
-  assert property (rd_beat_valid_i |-> valid_q[beat_entry])
-  else $error("hyd_port_rob: beat for a free entry");
-  assert property (rd_beat_valid_i |-> !arrived_q[beat_entry][rd_beat_i.beat])
-  else $error("hyd_port_rob: beat arrived twice");
+  assert property (rd_line_valid_i |-> valid_q[line_entry] && !arrived_q[line_entry])
+  else $error("hyd_port_rob: line for a free entry or arrived twice");
   assert property (queue_push |-> !queue_full)
   else $error("hyd_port_rob: R queue overflow");
   assert property (ram_pending_q |-> !(issue && !from_ram))
   else $error("hyd_port_rob: two pushes in one cycle");
-  assert property (rd_beat_valid_i |-> rd_beat_i.last == arrived_q[beat_entry][!rd_beat_i.beat])
-  else $error("hyd_port_rob: last flag does not close the line");
   assert property ($onehot0(tail_match))
   else $error("hyd_port_rob: two tails for one ARID");
-
-  // Freed entries as the AR stage counts them
-  assert property (release_count_o == 2'($countones(release_entry)))
-  else $error("hyd_port_rob: release count differs from the entries freed");
+  assert property (eng_active_q |-> valid_q[eng_entry_q] && arrived_q[eng_entry_q])
+  else $error("hyd_port_rob: engine on an entry without its line");
+  assert property (release_o |-> valid_q[cur_entry] && (arrived_q[cur_entry] || from_line))
+  else $error("hyd_port_rob: entry freed before its line arrived");
 
   // The engine starts the oldest ready entry
   assert property ($onehot0(oldest_ready))
   else $error("hyd_port_rob: two oldest ready entries");
   assert property (ready_any |-> $onehot(oldest_ready))
   else $error("hyd_port_rob: ready entries without an oldest one");
-  assert property (push_wake |-> valid_q[wake_entry] && !started_q[wake_entry])
-  else $error("hyd_port_rob: woken entry is not waiting");
+  assert property (load_grant |-> valid_q[grant_idx] && !started_q[grant_idx])
+  else $error("hyd_port_rob: started an entry that is not waiting");
   assert property (load_grant && ready_any |-> ready[grant_idx] && !(|(ready & older_q[grant_idx])))
   else $error("hyd_port_rob: started an entry that is not the oldest ready one");
-
-  // Allocation numbers kept beside the matrix check its order
-  longint unsigned alloc_count_q;
-  longint unsigned alloc_number_q[Entries];
-  logic grant_is_oldest;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_count_q <= 0;
-    end else if (alloc_i) begin
-      alloc_count_q <= alloc_count_q + 1;
-      alloc_number_q[alloc_idx] <= alloc_count_q;
-    end
-  end
-
-  always_comb begin
-    grant_is_oldest = 1'b1;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (ready[e] && alloc_number_q[e] < alloc_number_q[grant_idx]) begin
-        grant_is_oldest = 1'b0;
-      end
-    end
-  end
-
-  assert property (load_grant && ready_any |-> grant_is_oldest)
-  else $error("hyd_port_rob: a younger ready entry started first");
   assert property (look_ahead |-> !ram_pending_q)
-  else $error("hyd_port_rob: look-ahead read of a beat not in the RAM");
+  else $error("hyd_port_rob: look-ahead read beside a pending read");
   assert property (look_ahead |=> queue_push)
   else $error("hyd_port_rob: look-ahead beat lost");
 

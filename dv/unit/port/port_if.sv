@@ -12,8 +12,8 @@ interface port_if #(
   logic line_req_valid;
   hyd_pkg::hyd_line_req_t line_req;
   logic [NumSlices-1:0][hyd_pkg::BanksPerSlice-1:0][hyd_pkg::NumReqKinds-1:0] credit;
-  logic rd_beat_valid;
-  hyd_pkg::hyd_rd_beat_t rd_beat;
+  logic rd_line_valid;
+  hyd_pkg::hyd_rd_line_t rd_line;
   logic [NumSlices-1:0] ack_valid;
   hyd_pkg::hyd_wr_ack_t [NumSlices-1:0] ack;
   logic idle;

@@ -23,8 +23,8 @@ module port_tb;
       .line_req_valid_o(u_if.line_req_valid),
       .line_req_o(u_if.line_req),
       .credit_i(u_if.credit),
-      .rd_beat_valid_i(u_if.rd_beat_valid),
-      .rd_beat_i(u_if.rd_beat),
+      .rd_line_valid_i(u_if.rd_line_valid),
+      .rd_line_i(u_if.rd_line),
       .ack_valid_i(u_if.ack_valid),
       .ack_i(u_if.ack),
       .idle_o(u_if.idle)

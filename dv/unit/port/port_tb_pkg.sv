@@ -337,7 +337,6 @@ package port_tb_pkg;
     typedef struct {
       line_t real_line;
       port_burst owner;
-      bit first_sent;
     } open_read_t;
     open_read_t open_reads[int];
     int parked_seen;
@@ -350,10 +349,6 @@ package port_tb_pkg;
     int ack_min, ack_max;
     int miss_percent;
     int gap_percent;
-
-    // Return channel
-    bit second_pending;
-    slice_req_t current;
 
     int errors;
     int read_requests, write_requests;
@@ -410,13 +405,12 @@ package port_tb_pkg;
       open_reads.delete();
       reads.delete();
       foreach (acks[s]) acks[s].delete();
-      second_pending = 0;
     endfunction
 
     function bit empty();
       foreach (buffer[s, b, k]) if (buffer[s][b][k].size() != 0) return 0;
       foreach (acks[s]) if (acks[s].size() != 0) return 0;
-      return reads.size() == 0 && !second_pending;
+      return reads.size() == 0;
     endfunction
 
     function int pick(int low, int high);
@@ -431,7 +425,7 @@ package port_tb_pkg;
       int kind;
       slice = int'(req.line[SliceBits-1:0]);
       bank  = int'(req.line[SliceBits]);
-      kind = req.write ? KindWrite : KindRead;
+      kind  = req.write ? KindWrite : KindRead;
       if (buffer[slice][bank][kind].size() >= Cfg.ReqBufDepth) begin
         $error("slice %0d bank %0d: %s request without a credit", slice, bank,
                req.write ? "write" : "read");
@@ -443,14 +437,14 @@ package port_tb_pkg;
       entry.due = now + longint'(pick(accept_min, accept_max));
       buffer[slice][bank][kind].push_back(entry);
 
-      // A read of one ARID and line reaches the slice only after the first beat
-      // of every older read of that ARID and line, pieces of its own burst aside
+      // A read of one ARID and line reaches the slice only after the line of
+      // every older read of that ARID and line, pieces of its own burst aside
       if (!req.write && owner != null) begin
         foreach (open_reads[tag]) begin
           if (open_reads[tag].owner != null && open_reads[tag].owner != owner &&
               open_reads[tag].owner.id == owner.id &&
-              open_reads[tag].real_line == entry.real_line && !open_reads[tag].first_sent) begin
-            $error("read %s of line %0h sent before the first beat of %s", owner.describe(),
+              open_reads[tag].real_line == entry.real_line) begin
+            $error("read %s of line %0h sent before the line of %s", owner.describe(),
                    entry.real_line, open_reads[tag].owner.describe());
             errors++;
           end
@@ -459,7 +453,7 @@ package port_tb_pkg;
           $error("read tag %0d sent while still open", req.tag);
           errors++;
         end
-        open_reads[int'(req.tag)] = '{real_line: entry.real_line, owner: owner, first_sent: 0};
+        open_reads[int'(req.tag)] = '{real_line: entry.real_line, owner: owner};
       end
       if (req.write) write_requests++;
       else read_requests++;
@@ -469,12 +463,12 @@ package port_tb_pkg;
     function void drive(longint now);
       logic [NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit;
       logic rd_valid;
-      hyd_rd_beat_t beat;
+      hyd_rd_line_t line;
       logic [NumSlices-1:0] ack_valid;
       hyd_wr_ack_t [NumSlices-1:0] ack;
       credit = '0;
       rd_valid = 0;
-      beat = '0;
+      line = '0;
       ack_valid = '0;
       ack = '0;
 
@@ -518,34 +512,23 @@ package port_tb_pkg;
         end
       end
 
-      // Both beats of a line back to back, critical half first
-      if (second_pending) begin
-        rd_valid = 1;
-        beat.tag = current.req.tag;
-        beat.beat = !current.req.crit_beat;
-        beat.last = 1;
-        beat.err = current.err;
-        beat.data = current.data[beat.beat*DataWidth+:DataWidth];
-        second_pending = 0;
-        open_reads.delete(int'(current.req.tag));
-      end else if ($urandom_range(99) >= gap_percent) begin
+      // One whole line per cycle
+      if ($urandom_range(99) >= gap_percent) begin
         int due[$];
         foreach (reads[i]) if (reads[i].due <= now) due.push_back(i);
         if (due.size() != 0) begin
           int pick_idx;
+          slice_req_t entry;
           pick_idx = due[$urandom_range(due.size()-1)];
-          current  = reads[pick_idx];
+          entry = reads[pick_idx];
           reads.delete(pick_idx);
-          rd_valid = 1;
-          beat.tag = current.req.tag;
-          beat.beat = current.req.crit_beat;
-          beat.last = 0;
-          beat.err = current.err;
-          beat.data = current.data[beat.beat*DataWidth+:DataWidth];
-          second_pending = 1;
-          if (open_reads.exists(int'(current.req.tag))) open_reads[int'(current.req.tag)].first_sent = 1;
-          if (current.owner != null && current.owner.first_data_cycle < 0)
-            current.owner.first_data_cycle = now + 1;
+          rd_valid  = 1;
+          line.tag  = entry.req.tag;
+          line.err  = {BeatsPerLine{entry.err}};
+          line.data = entry.data;
+          open_reads.delete(int'(entry.req.tag));
+          if (entry.owner != null && entry.owner.first_data_cycle < 0)
+            entry.owner.first_data_cycle = now + 1;
         end
       end
 
@@ -567,8 +550,8 @@ package port_tb_pkg;
       end
 
       vif.credit = credit;
-      vif.rd_beat_valid = rd_valid;
-      vif.rd_beat = beat;
+      vif.rd_line_valid = rd_valid;
+      vif.rd_line = line;
       vif.ack_valid = ack_valid;
       vif.ack = ack;
     endfunction
@@ -842,7 +825,7 @@ package port_tb_pkg;
         if (read_pieces_claimed >= Cfg.RobEntries + 5)
           fail($sformatf("AR taken with %0d read pieces open", read_pieces_claimed));
         read_pieces_claimed += burst.piece_line.size();
-        burst.addr_done = 1;
+        burst.addr_done  = 1;
         burst.addr_cycle = cycle;
         r_queue[burst.id].push_back(burst);
         ar_active = 0;
@@ -1138,8 +1121,8 @@ package port_tb_pkg;
       vif.axi_req = req;
       vif.accept = 1;
       vif.credit = '0;
-      vif.rd_beat_valid = 0;
-      vif.rd_beat = '0;
+      vif.rd_line_valid = 0;
+      vif.rd_line = '0;
       vif.ack_valid = '0;
       vif.ack = '0;
     endfunction
@@ -1274,7 +1257,7 @@ package port_tb_pkg;
       port_burst writes[$];
       int waited;
       bit all_done;
-      slices.frozen[0][0][KindRead] = 1;
+      slices.frozen[0][0][KindRead]  = 1;
       slices.frozen[0][0][KindWrite] = 1;
       for (int n = 0; n < Cfg.ReqBufDepth + 2; n++) void'(make_targeted(0, 0, 0, 1));
       run_cycles(30);
@@ -1292,7 +1275,7 @@ package port_tb_pkg;
         foreach (writes[i]) if (!writes[i].complete) all_done = 0;
       end
       if (!all_done) fail("writes to free buffers waited behind reads to a full one");
-      slices.frozen[0][0][KindRead] = 0;
+      slices.frozen[0][0][KindRead]  = 0;
       slices.frozen[0][0][KindWrite] = 0;
     endtask
 
@@ -1302,7 +1285,8 @@ package port_tb_pkg;
       int waited;
       bit all_done;
       slices.frozen[0][0][frozen_kind] = 1;
-      for (int n = 0; n < Cfg.ReqBufDepth + 2; n++) void'(make_targeted(frozen_kind == KindWrite, 0, 0, 1));
+      for (int n = 0; n < Cfg.ReqBufDepth + 2; n++)
+        void'(make_targeted(frozen_kind == KindWrite, 0, 0, 1));
       run_cycles(30);
       for (int n = 0; n < 6; n++) begin
         port_burst burst;
@@ -1318,9 +1302,11 @@ package port_tb_pkg;
         foreach (others[i]) if (!others[i].complete) all_done = 0;
       end
       if (!all_done)
-        fail($sformatf("%s to bank 0 of slice 0 waited behind %s without credits",
-                       frozen_kind == KindRead ? "writes" : "reads",
-                       frozen_kind == KindRead ? "reads" : "writes"));
+        fail($sformatf(
+             "%s to bank 0 of slice 0 waited behind %s without credits",
+             frozen_kind == KindRead ? "writes" : "reads",
+             frozen_kind == KindRead ? "reads" : "writes"
+             ));
       slices.frozen[0][0][frozen_kind] = 0;
     endtask
 
@@ -1342,7 +1328,7 @@ package port_tb_pkg;
     task check_parking();
       port_burst first, parked, behind;
       line_t line;
-      first = make_line_read(addr_t'(32'h3_8000), 8'h33);
+      first  = make_line_read(addr_t'(32'h3_8000), 8'h33);
       parked = make_line_read(addr_t'(32'h3_8000), 8'h33);
       behind = make_line_read(addr_t'(32'h3_9040), 8'h33);
       if (conflicts(first) || conflicts(behind)) return;
@@ -1355,11 +1341,18 @@ package port_tb_pkg;
       add_burst(behind);
       while (!first.complete || !parked.complete || !behind.complete) step();
       if (parked.req_cycle <= first.first_data_cycle)
-        fail($sformatf("same-ID read of line %0h sent in cycle %0d, before the first beat in %0d",
-                       line, parked.req_cycle, first.first_data_cycle));
+        fail($sformatf(
+             "same-ID read of line %0h sent in cycle %0d, before the first beat in %0d",
+             line,
+             parked.req_cycle,
+             first.first_data_cycle
+             ));
       if (behind.req_cycle < 0 || behind.req_cycle >= first.first_data_cycle)
-        fail($sformatf("read behind a parked one sent in cycle %0d, first beat in %0d",
-                       behind.req_cycle, first.first_data_cycle));
+        fail($sformatf(
+             "read behind a parked one sent in cycle %0d, first beat in %0d",
+             behind.req_cycle,
+             first.first_data_cycle
+             ));
       run_cycles(4);
     endtask
 
@@ -1370,7 +1363,7 @@ package port_tb_pkg;
       localparam int Lines = 10;
       localparam int Started = 3;
       port_burst reads[$];
-      port_burst by_r[$];
+      port_burst by_r [$];
       r_ready_percent = 0;
       for (int n = 0; n < Lines; n++) begin
         port_burst burst;
@@ -1397,8 +1390,9 @@ package port_tb_pkg;
       by_r = reads;
       by_r.sort(burst) with (burst.first_r_cycle);
       for (int i = Started + 1; i < by_r.size(); i++)
-      if (by_r[i].addr_cycle < by_r[i-1].addr_cycle)
-        fail($sformatf("R started %s before the older %s", by_r[i-1].describe(), by_r[i].describe()));
+        if (by_r[i].addr_cycle < by_r[i-1].addr_cycle)
+          fail($sformatf(
+               "R started %s before the older %s", by_r[i-1].describe(), by_r[i].describe()));
       run_cycles(4);
     endtask
 
