@@ -329,32 +329,32 @@ module hyd_port_rob #(
     end
   end
 
-  // Line data RAM, one half line per entry in each
+  // Line data RAM, a line per entry. A read returns both halves and the
+  // pending half picks one, which keeps one macro width for the reduced and
+  // full entry counts.
   logic ram_read;
   logic [IdxWidth-1:0] ram_entry;
   logic ram_half;
-  logic [BeatsPerLine-1:0][DataWidth-1:0] ram_rdata;
+  line_halves_t ram_rdata;
 
   assign ram_read  = (issue && from_ram) || look_ahead;
   assign ram_entry = look_ahead ? grant_idx : cur_entry;
   assign ram_half  = look_ahead ? head_half : cur_half;
 
-  for (genvar h = 0; h < BeatsPerLine; h++) begin : gen_half
-    hyd_ram_1r1w #(
-        .Depth(Entries),
-        .Width(DataWidth),
-        .MaskWidth(1)
-    ) u_data (
-        .clk_i(clk_i),
-        .re_i(ram_read && (ram_half == 1'(h))),
-        .raddr_i(ram_entry),
-        .rdata_o(ram_rdata[h]),
-        .we_i(rd_line_valid_i),
-        .waddr_i(line_entry),
-        .wmask_i(1'b1),
-        .wdata_i(line_halves[h])
-    );
-  end
+  hyd_ram_1r1w #(
+      .Depth(Entries),
+      .Width(LineDataWidth),
+      .MaskWidth(1)
+  ) u_data (
+      .clk_i(clk_i),
+      .re_i(ram_read),
+      .raddr_i(ram_entry),
+      .rdata_o(ram_rdata),
+      .we_i(rd_line_valid_i),
+      .waddr_i(line_entry),
+      .wmask_i(1'b1),
+      .wdata_i(rd_line_i.data)
+  );
 
   // Beat description
   hyd_req_r_t issue_beat;
