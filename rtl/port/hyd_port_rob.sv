@@ -4,9 +4,14 @@
 // moved into the R queue. The slice returns a whole line in one cycle, which is
 // written into two 256-bit RAM halves, while flops keep the piece and a link to
 // the next entry of the same ARID, so an entry can start on R once its line is in
-// and its predecessor has drained. At each line boundary the engine starts the
-// oldest ready entry, by an age matrix kept in allocation order, and streams it
-// to its end. A beat of a line arriving for an idle engine bypasses the RAM.
+// and its predecessor has drained. At each piece boundary the engine serves the
+// ARID chains round robin over chain slots, and a beat of a line arriving for an
+// idle engine bypasses the RAM.
+//
+// A chain takes a free slot when its first entry is allocated and keeps it while
+// it has entries, so the turn stays with the chain and not with the entry that is
+// its head. A find-first over 64 slot bits from the turn pointer then bounds the
+// wait of a ready chain to one piece of every other chain, without an age matrix.
 module hyd_port_rob #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
@@ -40,6 +45,10 @@ module hyd_port_rob #(
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
+  // A chain never outlives its last entry, so there are as many slots as entries
+  localparam int unsigned Slots = Entries;
+  localparam int unsigned SlotWidth = IdxWidth;
+
   typedef logic [BeatsPerLine-1:0][DataWidth-1:0] line_halves_t;
 
   // Entry state
@@ -57,6 +66,13 @@ module hyd_port_rob #(
   logic [Entries-1:0] has_next_q;
   logic [Entries-1:0][IdxWidth-1:0] next_q;
   logic [Entries-1:0] started_q;
+  logic [Entries-1:0][SlotWidth-1:0] slot_q;
+
+  // Chain slots
+  logic [Slots-1:0] slot_busy_q;
+  logic [Slots-1:0] slot_ready_q;
+  logic [SlotWidth-1:0] turn_q;
+  logic [SlotWidth-1:0] slot_free_q;
 
   // Free entry, found one cycle ahead
   logic free_valid_q;
@@ -122,29 +138,48 @@ module hyd_port_rob #(
   assign arrive_head = rd_line_valid_i && valid_q[line_entry] && head_q[line_entry] &&
       !started_q[line_entry];
 
-  // Ready entries
+  // Turn among the ready chains
   //
-  // Allocation follows AR handshake order, so the age matrix (a bit per pair:
-  // entry k was allocated before entry e) gives the oldest ready entry without
-  // comparing stamps.
-  logic [Entries-1:0][Entries-1:0] older_q;
+  // slot_ready_q marks the chains whose head has its line and has not started.
+  // The first one at or after the turn pointer wins, and the pointer then moves
+  // past it, so a chain that was just served comes last.
   logic [Entries-1:0] ready;
-  logic [Entries-1:0] oldest_ready;
-  logic ready_any;
-  logic [IdxWidth-1:0] ready_idx;
+  logic [Slots-1:0] upper;
+  logic [Slots-1:0] ready_upper;
+  logic turn_any;
+  logic [SlotWidth-1:0] turn_slot;
+  logic [SlotWidth-1:0] turn_slot_upper;
+  logic [SlotWidth-1:0] turn_slot_any;
+  logic [Entries-1:0] turn_match;
+  logic [IdxWidth-1:0] turn_entry;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       ready[e] = valid_q[e] && head_q[e] && !started_q[e] && arrived_q[e];
     end
-    ready_idx = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      oldest_ready[e] = ready[e] && !(|(ready & older_q[e]));
-      if (oldest_ready[e]) begin
-        ready_idx = IdxWidth'(e);
+    for (int unsigned s = 0; s < Slots; s++) begin
+      upper[s] = SlotWidth'(s) >= turn_q;
+    end
+    ready_upper = slot_ready_q & upper;
+    turn_slot_upper = '0;
+    turn_slot_any = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (ready_upper[s]) begin
+        turn_slot_upper = SlotWidth'(s);
+      end
+      if (slot_ready_q[s]) begin
+        turn_slot_any = SlotWidth'(s);
       end
     end
-    ready_any = |ready;
+    turn_any   = |slot_ready_q;
+    turn_slot  = (|ready_upper) ? turn_slot_upper : turn_slot_any;
+
+    // One ready head per slot, so the match is one-hot
+    turn_entry = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      turn_match[e] = ready[e] && (slot_q[e] == turn_slot);
+      turn_entry |= {IdxWidth{turn_match[e]}} & IdxWidth'(e);
+    end
   end
 
   // R engine state
@@ -156,6 +191,7 @@ module hyd_port_rob #(
   logic [CountWidth-1:0] eng_left_q;
   logic eng_last_q;
   logic [ReqIdWidth-1:0] eng_id_q;
+  logic [SlotWidth-1:0] eng_slot_q;
 
   // RAM read in flight and its beat
   logic ram_pending_q;
@@ -183,7 +219,7 @@ module hyd_port_rob #(
   // Start straight from the arriving line when nothing else waits
   logic direct_start;
 
-  assign direct_start = arrive_head && !eng_active_q && !ready_any && queue_space && !ram_pending_q;
+  assign direct_start = arrive_head && !eng_active_q && !turn_any && queue_space && !ram_pending_q;
 
   // Current beat
   logic cur_active;
@@ -194,6 +230,7 @@ module hyd_port_rob #(
   logic [CountWidth-1:0] cur_left;
   logic cur_last;
   logic [ReqIdWidth-1:0] cur_id;
+  logic [SlotWidth-1:0] cur_slot;
   logic cur_half;
   logic from_line;
   logic from_hold;
@@ -213,6 +250,7 @@ module hyd_port_rob #(
       cur_left = eng_left_q;
       cur_last = eng_last_q;
       cur_id = eng_id_q;
+      cur_slot = eng_slot_q;
     end else begin
       cur_entry = line_entry;
       cur_offset = offset_q[line_entry];
@@ -221,6 +259,7 @@ module hyd_port_rob #(
       cur_left = beats_q[line_entry];
       cur_last = last_q[line_entry];
       cur_id = id_q[line_entry];
+      cur_slot = slot_q[line_entry];
     end
   end
 
@@ -252,20 +291,42 @@ module hyd_port_rob #(
 
   assign next_offset = step_offset(cur_offset, cur_size, cur_wrap);
 
-  // Next piece: the oldest ready entry, else the successor of the finishing
-  // piece, else an entry whose line arrives in this cycle
+  // Next piece
+  //
+  // Waiting chains go first in turn order. With none waiting, a line arriving
+  // for a chain head starts next, and then the successor of the finishing
+  // piece, which has just had its turn.
   logic [IdxWidth-1:0] wake_entry;
   logic wake_ready;
   logic arrive_ready;
+  logic grant_turn;
+  logic grant_arrive;
+  logic grant_wake;
   logic load_grant;
   logic [IdxWidth-1:0] grant_idx;
+  logic [SlotWidth-1:0] grant_slot;
 
   assign wake_entry = next_q[cur_entry];
   assign wake_ready = finish && has_next_q[cur_entry] &&
       (arrived_q[wake_entry] || (rd_line_valid_i && (line_entry == wake_entry)));
   assign arrive_ready = arrive_head && !direct_start;
-  assign load_grant = (ready_any || arrive_ready || wake_ready) && (!eng_active_q || finish);
-  assign grant_idx = ready_any ? ready_idx : (wake_ready ? wake_entry : line_entry);
+  assign load_grant = (turn_any || arrive_ready || wake_ready) && (!eng_active_q || finish);
+  assign grant_turn = load_grant && turn_any;
+  assign grant_arrive = load_grant && !turn_any && arrive_ready;
+  assign grant_wake = load_grant && !turn_any && !arrive_ready;
+
+  always_comb begin
+    if (turn_any) begin
+      grant_idx  = turn_entry;
+      grant_slot = turn_slot;
+    end else if (arrive_ready) begin
+      grant_idx  = line_entry;
+      grant_slot = slot_q[line_entry];
+    end else begin
+      grant_idx  = wake_entry;
+      grant_slot = cur_slot;
+    end
+  end
 
   // Look-ahead start
   //
@@ -301,6 +362,7 @@ module hyd_port_rob #(
       eng_left_q <= '0;
       eng_last_q <= 1'b0;
       eng_id_q <= '0;
+      eng_slot_q <= '0;
     end else if (load_grant) begin
       eng_active_q <= 1'b1;
       eng_entry_q  <= grant_idx;
@@ -315,6 +377,7 @@ module hyd_port_rob #(
       end
       eng_last_q <= last_q[grant_idx];
       eng_id_q   <= id_q[grant_idx];
+      eng_slot_q <= grant_slot;
     end else if (finish) begin
       eng_active_q <= 1'b0;
     end else if (issue) begin
@@ -326,6 +389,7 @@ module hyd_port_rob #(
       eng_left_q <= cur_left - 1'b1;
       eng_last_q <= cur_last;
       eng_id_q <= cur_id;
+      eng_slot_q <= cur_slot;
     end
   end
 
@@ -445,21 +509,72 @@ module hyd_port_rob #(
   // An entry is freed with its last beat, because its line came before its start
   assign release_o = finish;
 
-  // Age matrix: a new entry is younger than every valid one
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else if (alloc_i) begin
-      for (int unsigned e = 0; e < Entries; e++) begin
-        older_q[e][alloc_idx] <= 1'b0;
+  // Chain slots
+  //
+  // A new entry joins the chain of its ARID's tail and takes the chain's slot,
+  // even when that tail finishes in this very cycle. Otherwise it opens a
+  // chain in a free slot. A chain gives its slot back when its last entry
+  // finishes with no successor.
+  logic pred_drains;
+  logic new_chain;
+  logic [SlotWidth-1:0] alloc_slot;
+  logic chain_ends;
+  logic [Slots-1:0] slot_free_after;
+  logic [SlotWidth-1:0] slot_free_next;
+
+  assign pred_drains = finish && (cur_entry == pred_idx);
+  assign new_chain   = alloc_i && !pred_found;
+  assign alloc_slot  = pred_found ? slot_q[pred_idx] : slot_free_q;
+  assign chain_ends  = finish && !has_next_q[cur_entry] && !(alloc_i && pred_found && pred_drains);
+
+  always_comb begin
+    slot_free_after = ~slot_busy_q;
+    if (new_chain) begin
+      slot_free_after[slot_free_q] = 1'b0;
+    end
+    slot_free_next = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (slot_free_after[s]) begin
+        slot_free_next = SlotWidth'(s);
       end
-      older_q[alloc_idx] <= valid_q;
     end
   end
 
-  logic pred_drains;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q  <= '0;
+      slot_ready_q <= '0;
+      slot_free_q  <= '0;
+      turn_q       <= '0;
+    end else begin
+      slot_free_q <= slot_free_next;
 
-  assign pred_drains = finish && (cur_entry == pred_idx);
+      if (chain_ends) begin
+        slot_busy_q[cur_slot] <= 1'b0;
+      end
+      if (new_chain) begin
+        slot_busy_q[slot_free_q] <= 1'b1;
+      end
+
+      // A head that gets its line, or a successor woken with its line in,
+      // waits for its turn unless it starts in this cycle
+      if (grant_turn) begin
+        slot_ready_q[turn_slot] <= 1'b0;
+      end
+      if (arrive_head && !direct_start && !grant_arrive) begin
+        slot_ready_q[slot_q[line_entry]] <= 1'b1;
+      end
+      if (wake_ready && !grant_wake) begin
+        slot_ready_q[cur_slot] <= 1'b1;
+      end
+
+      if (load_grant) begin
+        turn_q <= grant_slot + 1'b1;
+      end else if (direct_start) begin
+        turn_q <= cur_slot + 1'b1;
+      end
+    end
+  end
 
   // Entry updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -478,6 +593,7 @@ module hyd_port_rob #(
       has_next_q <= '0;
       next_q <= '0;
       started_q <= '0;
+      slot_q <= '0;
     end else begin
       // Line arrival
       if (rd_line_valid_i) begin
@@ -517,6 +633,7 @@ module hyd_port_rob #(
         tail_q[alloc_idx] <= 1'b1;
         has_next_q[alloc_idx] <= 1'b0;
         head_q[alloc_idx] <= !pred_found || pred_drains;
+        slot_q[alloc_idx] <= alloc_slot;
         if (pred_found && !pred_drains) begin
           tail_q[pred_idx] <= 1'b0;
           has_next_q[pred_idx] <= 1'b1;
@@ -533,6 +650,11 @@ module hyd_port_rob #(
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
+
+  initial begin
+    assert (Entries == (1 << IdxWidth))
+    else $error("hyd_port_rob: the turn pointer wraps only over a power-of-two entry count");
+  end
 
   // R handshake stability
   assert property (r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))
@@ -554,15 +676,64 @@ module hyd_port_rob #(
   assert property (release_o |-> valid_q[cur_entry] && (arrived_q[cur_entry] || from_line))
   else $error("hyd_port_rob: entry freed before its line arrived");
 
-  // The engine starts the oldest ready entry
-  assert property ($onehot0(oldest_ready))
-  else $error("hyd_port_rob: two oldest ready entries");
-  assert property (ready_any |-> $onehot(oldest_ready))
-  else $error("hyd_port_rob: ready entries without an oldest one");
+  // Slots follow the chains
+  logic [Slots-1:0] slot_has_entry;
+  logic [Slots-1:0] slot_has_ready;
+  logic [Slots-1:0] slot_heads_ok;
+
+  always_comb begin
+    slot_has_entry = '0;
+    slot_has_ready = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      int unsigned heads;
+      heads = 0;
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (valid_q[e] && slot_q[e] == SlotWidth'(s)) begin
+          slot_has_entry[s] = 1'b1;
+          heads += int'(head_q[e]);
+        end
+        if (ready[e] && slot_q[e] == SlotWidth'(s)) begin
+          slot_has_ready[s] = 1'b1;
+        end
+      end
+      slot_heads_ok[s] = !slot_has_entry[s] || heads == 1;
+    end
+  end
+
+  assert property (slot_busy_q == slot_has_entry)
+  else $error("hyd_port_rob: slot busy flags differ from the chains");
+  assert property (slot_ready_q == slot_has_ready)
+  else $error("hyd_port_rob: slot ready flags differ from the chain heads");
+  assert property (&slot_heads_ok)
+  else $error("hyd_port_rob: a chain without exactly one head");
+  assert property (new_chain |-> !slot_busy_q[slot_free_q])
+  else $error("hyd_port_rob: new chain in a busy slot");
+  assert property ($onehot0(turn_match))
+  else $error("hyd_port_rob: two ready heads in one slot");
+
+  // The first waiting slot from the turn pointer starts
+  logic turn_first;
+
+  always_comb begin
+    logic reached;
+    turn_first = 1'b1;
+    reached = 1'b0;
+    for (int unsigned distance = 0; distance < Slots; distance++) begin
+      logic [SlotWidth-1:0] slot;
+      slot = turn_q + SlotWidth'(distance);
+      reached |= slot == turn_slot;
+      if (!reached && slot_ready_q[slot]) begin
+        turn_first = 1'b0;
+      end
+    end
+  end
+
+  assert property (turn_any |-> turn_first && $onehot(turn_match))
+  else $error("hyd_port_rob: turn skipped a waiting chain");
   assert property (load_grant |-> valid_q[grant_idx] && !started_q[grant_idx])
   else $error("hyd_port_rob: started an entry that is not waiting");
-  assert property (load_grant && ready_any |-> ready[grant_idx] && !(|(ready & older_q[grant_idx])))
-  else $error("hyd_port_rob: started an entry that is not the oldest ready one");
+  assert property (direct_start |-> !turn_any)
+  else $error("hyd_port_rob: arriving line started ahead of a waiting chain");
   assert property (look_ahead |-> !ram_pending_q)
   else $error("hyd_port_rob: look-ahead read beside a pending read");
   assert property (look_ahead |=> queue_push)

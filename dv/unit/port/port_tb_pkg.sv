@@ -587,6 +587,10 @@ package port_tb_pkg;
     bit last_r_valid;
     bit [ReqIdWidth-1:0] last_r_id;
 
+    // ARIDs of the line pieces in the order they start on R
+    bit log_pieces;
+    bit [ReqIdWidth-1:0] piece_log[$];
+
     // Reorder-buffer occupancy as the testbench counts it
     int read_pieces_open;
     int read_pieces_peak;
@@ -889,6 +893,11 @@ package port_tb_pkg;
       end
       last_r_valid = 1;
       last_r_id = r.id;
+
+      if (log_pieces && (beat == 0 ||
+          burst.beat_addr[beat][AddrWidth-1:LineOffsetWidth] !=
+          burst.beat_addr[beat-1][AddrWidth-1:LineOffsetWidth]))
+        piece_log.push_back(r.id);
 
       lanes = burst.lane_mask(beat);
       for (int lane = 0; lane < BusBytes; lane++)
@@ -1356,43 +1365,138 @@ package port_tb_pkg;
       run_cycles(4);
     endtask
 
-    // With R stalled, lines of different IDs arrive youngest first, and R then
-    // starts them oldest first. The first three are already in the R queue and
-    // the engine when R opens.
-    task check_oldest_first_r();
-      localparam int Lines = 10;
-      localparam int Started = 3;
+    // ARIDs take turns on R. With R stalled, three ARIDs queue chains of
+    // different lengths, one of them partly a four-line burst. Once R opens,
+    // between two pieces of one ARID every other ARID that still has pieces
+    // sends exactly one. The first three pieces may have started before every
+    // line was in, so windows start from the third.
+    task check_turns_r();
+      localparam int Started = 2;
+      localparam int Ids = 3;
+      localparam int Lines[Ids] = '{6, 4, 2};
       port_burst reads[$];
-      port_burst by_r [$];
+      int waited;
       r_ready_percent = 0;
-      for (int n = 0; n < Lines; n++) begin
-        port_burst burst;
-        burst = make_line_read(addr_t'(32'h3_c000) + addr_t'(n * 32'h140), 8'(8'h40 + n));
-        if (conflicts(burst)) continue;
-        slices.extra_delay[burst.lines[0]] = 4 * (Lines - n);
-        add_burst(burst);
-        reads.push_back(burst);
-        run_cycles(1);
-      end
-      begin
-        bit all_in;
-        all_in = 0;
-        while (!all_in) begin
-          step();
-          all_in = 1;
-          foreach (reads[i]) if (reads[i].first_data_cycle < 0) all_in = 0;
+      ar_percent = 100;
+      for (int id = 0; id < Ids; id++) begin
+        for (int n = 0; n < Lines[id]; n++) begin
+          port_burst burst;
+          burst =
+              make_line_read(addr_t'(32'h3_c000) + addr_t'((id * 8 + n) * 32'h140), 8'(8'h60 + id));
+          if (conflicts(burst)) continue;
+          add_burst(burst);
+          reads.push_back(burst);
         end
       end
-      slices.extra_delay.delete();
+      begin
+        port_burst burst;
+        burst = new(0);
+        burst.burst = BurstIncr;
+        burst.size = 3'd5;
+        burst.len = 8'd7;
+        burst.addr = RegionBase + addr_t'(32'h3_e000);
+        burst.id = 8'h60;
+        burst.user = '0;
+        burst.plan();
+        if (!conflicts(burst)) begin
+          add_burst(burst);
+          reads.push_back(burst);
+        end
+      end
+
+      // Every line in the reorder buffer before R opens
+      waited = 0;
+      while ((ar_queue.size() != 0 || !slices.empty()) && waited < 1000) begin
+        step();
+        waited++;
+      end
       run_cycles(4);
+      if (waited >= 1000) fail("lines for the turn check did not arrive");
+
+      piece_log.delete();
+      log_pieces = 1;
       r_ready_percent = 100;
       foreach (reads[i]) while (!reads[i].complete) step();
-      by_r = reads;
-      by_r.sort(burst) with (burst.first_r_cycle);
-      for (int i = Started + 1; i < by_r.size(); i++)
-        if (by_r[i].addr_cycle < by_r[i-1].addr_cycle)
-          fail($sformatf(
-               "R started %s before the older %s", by_r[i-1].describe(), by_r[i].describe()));
+      log_pieces = 0;
+      ar_percent = 50;
+
+      for (int i = Started; i < piece_log.size(); i++) begin
+        int next;
+        next = -1;
+        for (int j = i + 1; j < piece_log.size() && next < 0; j++)
+        if (piece_log[j] == piece_log[i]) next = j;
+        if (next < 0) continue;
+        for (int other = 0; other < Ids; other++) begin
+          bit [ReqIdWidth-1:0] id;
+          int between;
+          int later;
+          id = 8'(8'h60 + other);
+          if (id == piece_log[i]) continue;
+          between = 0;
+          later   = 0;
+          for (int j = i + 1; j < piece_log.size(); j++) begin
+            if (piece_log[j] == id) begin
+              later++;
+              if (j < next) between++;
+            end
+          end
+          if (later != 0 && between != 1)
+            fail($sformatf(
+                 "ID %0h sent pieces %0d and %0d with %0d pieces of ID %0h between",
+                 piece_log[i],
+                 i,
+                 next,
+                 between,
+                 id
+                 ));
+        end
+      end
+      run_cycles(4);
+    endtask
+
+    // A miss of one ARID returns with 16 same-ID hits queued behind it, and a
+    // hit of another ARID arrives just after. That hit waits for at most the
+    // piece on R and the beats already queued, not for the rest of the chain.
+    task check_fair_r();
+      localparam int Hits = 16;
+      port_burst miss;
+      port_burst fast;
+      port_burst hits[$];
+      int behind;
+      miss = make_line_read(addr_t'(32'h3_d000), 8'h70);
+      if (conflicts(miss)) return;
+      ar_percent = 100;
+      slices.extra_delay[miss.lines[0]] = 80;
+      add_burst(miss);
+      while (miss.req_cycle < 0) step();
+      slices.extra_delay.delete();
+      for (int n = 0; n < Hits; n++) begin
+        port_burst burst;
+        burst = make_line_read(addr_t'(32'h3_d040) + addr_t'(n * 32'h140), 8'h70);
+        if (conflicts(burst)) continue;
+        add_burst(burst);
+        hits.push_back(burst);
+      end
+      while (cycle < miss.req_cycle + 80) step();
+      fast = make_line_read(addr_t'(32'h3_f000), 8'h71);
+      if (conflicts(fast)) return;
+      add_burst(fast);
+      while (!fast.complete) step();
+      foreach (hits[i]) while (!hits[i].complete) step();
+      ar_percent = 50;
+
+      behind = 0;
+      foreach (hits[i]) if (hits[i].first_r_cycle > fast.first_r_cycle) behind++;
+      $display("port_tb: hit of ID 71 waited %0d cycles on R, ahead of %0d of %0d ID 70 hits",
+               fast.first_r_cycle - fast.first_data_cycle, behind, hits.size());
+      if (behind < Hits / 2)
+        fail($sformatf("ID 71 arrived with only %0d of the ID 70 hits still waiting", behind));
+      if (fast.first_r_cycle > fast.first_data_cycle + 6)
+        fail($sformatf(
+             "hit of ID 71 waited on R from cycle %0d to %0d behind the ID 70 chain",
+             fast.first_data_cycle,
+             fast.first_r_cycle
+             ));
       run_cycles(4);
     endtask
 
@@ -1540,7 +1644,9 @@ package port_tb_pkg;
       drain(500);
       check_parking();
       drain(500);
-      check_oldest_first_r();
+      check_turns_r();
+      drain(500);
+      check_fair_r();
       drain(500);
       check_full_rob_accept();
       drain(500);
