@@ -1,12 +1,17 @@
 // Read reorder buffer and R channel
 //
-// Every read line piece owns one entry from its request until its last R beat
-// and the second beat of its line are through. Line data lands in a 1R1W RAM,
-// while flops keep the piece, its arrival and error bits and a chain of entries
-// with the same ARID, so an entry starts on R once its first needed beat is in
-// and its predecessor has drained. At each line boundary the engine starts the
-// oldest ready entry, by an age matrix kept in allocation order, and streams it
-// to its end. A beat for a started entry bypasses the RAM in the cycle it arrives.
+// Every read line piece owns one entry from its request until its last beat has
+// moved into the R queue. The slice returns a whole line in one cycle, which is
+// written into two 256-bit RAM halves, while flops keep the piece and a link to
+// the next entry of the same ARID, so an entry can start on R once its line is in
+// and its predecessor has drained. At each piece boundary the engine serves the
+// ARID chains round robin over chain slots, and a beat of a line arriving for an
+// idle engine bypasses the RAM.
+//
+// A chain takes a free slot when its first entry is allocated and keeps it while
+// it has entries, so the turn stays with the chain and not with the entry that is
+// its head. A find-first over 64 slot bits from the turn pointer then bounds the
+// wait of a ready chain to one piece of every other chain, without an age matrix.
 module hyd_port_rob #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
@@ -14,7 +19,7 @@ module hyd_port_rob #(
     input logic rst_ni,
     output logic free_valid_o,
     output logic [$clog2(Cfg.RobEntries)-1:0] free_idx_o,
-    output logic [1:0] release_count_o,
+    output logic release_o,
     input logic alloc_i,
     input logic [hyd_pkg::ReqIdWidth-1:0] alloc_id_i,
     input logic [hyd_pkg::LineOffsetWidth-1:0] alloc_offset_i,
@@ -22,8 +27,8 @@ module hyd_port_rob #(
     input logic [hyd_pkg::LineOffsetWidth-1:0] alloc_wrap_i,
     input logic [hyd_pkg::LineOffsetWidth:0] alloc_beats_i,
     input logic alloc_last_i,
-    input logic rd_beat_valid_i,
-    input hyd_pkg::hyd_rd_beat_t rd_beat_i,
+    input logic rd_line_valid_i,
+    input hyd_pkg::hyd_rd_line_t rd_line_i,
     output logic r_valid_o,
     output hyd_pkg::hyd_req_r_t r_o,
     input logic r_ready_i,
@@ -35,11 +40,16 @@ module hyd_port_rob #(
 
   localparam int unsigned Entries = Cfg.RobEntries;
   localparam int unsigned IdxWidth = $clog2(Entries);
-  localparam int unsigned RamDepth = Entries * BeatsPerLine;
   localparam int unsigned OffsetWidth = LineOffsetWidth;
   localparam int unsigned CountWidth = LineOffsetWidth + 1;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+
+  // A chain never outlives its last entry, so there are as many slots as entries
+  localparam int unsigned Slots = Entries;
+  localparam int unsigned SlotWidth = IdxWidth;
+
+  typedef logic [BeatsPerLine-1:0][DataWidth-1:0] line_halves_t;
 
   // Entry state
   logic [Entries-1:0] valid_q;
@@ -49,14 +59,20 @@ module hyd_port_rob #(
   logic [Entries-1:0][OffsetWidth-1:0] wrap_q;
   logic [Entries-1:0][CountWidth-1:0] beats_q;
   logic [Entries-1:0] last_q;
-  logic [Entries-1:0][BeatsPerLine-1:0] arrived_q;
+  logic [Entries-1:0] arrived_q;
   logic [Entries-1:0][BeatsPerLine-1:0] err_q;
-  logic [Entries-1:0] head_ok_q;
+  logic [Entries-1:0] head_q;
   logic [Entries-1:0] tail_q;
   logic [Entries-1:0] has_next_q;
   logic [Entries-1:0][IdxWidth-1:0] next_q;
   logic [Entries-1:0] started_q;
-  logic [Entries-1:0] streamed_q;
+  logic [Entries-1:0][SlotWidth-1:0] slot_q;
+
+  // Chain slots
+  logic [Slots-1:0] slot_busy_q;
+  logic [Slots-1:0] slot_ready_q;
+  logic [SlotWidth-1:0] turn_q;
+  logic [SlotWidth-1:0] slot_free_q;
 
   // Free entry, found one cycle ahead
   logic free_valid_q;
@@ -112,36 +128,58 @@ module hyd_port_rob #(
     pred_found = |tail_match;
   end
 
-  // Ready entries
+  // Arriving line
+  logic [IdxWidth-1:0] line_entry;
+  line_halves_t line_halves;
+  logic arrive_head;
+
+  assign line_entry = rd_line_i.tag[IdxWidth-1:0];
+  assign line_halves = line_halves_t'(rd_line_i.data);
+  assign arrive_head = rd_line_valid_i && valid_q[line_entry] && head_q[line_entry] &&
+      !started_q[line_entry];
+
+  // Turn among the ready chains
   //
-  // Allocation follows AR handshake order, so the age matrix (a bit per pair:
-  // entry k was allocated before entry e) gives the oldest ready entry without
-  // comparing stamps. An entry that becomes ready in the cycle the engine frees
-  // can start at once when nothing else is ready, so a hand-over costs no cycle.
-  logic [Entries-1:0][Entries-1:0] older_q;
+  // slot_ready_q marks the chains whose head has its line and has not started.
+  // The first one at or after the turn pointer wins, and the pointer then moves
+  // past it, so a chain that was just served comes last.
   logic [Entries-1:0] ready;
-  logic [Entries-1:0] oldest_ready;
-  logic ready_any;
-  logic [IdxWidth-1:0] ready_idx;
-  logic [IdxWidth-1:0] grant_idx;
-  logic load_grant;
-  logic push_wake;
-  logic push_arrive;
-  logic [IdxWidth-1:0] wake_entry;
+  logic [Slots-1:0] upper;
+  logic [Slots-1:0] ready_upper;
+  logic turn_any;
+  logic [SlotWidth-1:0] turn_slot;
+  logic [SlotWidth-1:0] turn_slot_upper;
+  logic [SlotWidth-1:0] turn_slot_any;
+  logic [Entries-1:0] turn_match;
+  logic [IdxWidth-1:0] turn_entry;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      ready[e] = valid_q[e] && head_ok_q[e] && !started_q[e] &&
-          arrived_q[e][offset_q[e][OffsetWidth-1]];
+      ready[e] = valid_q[e] && head_q[e] && !started_q[e] && arrived_q[e];
     end
-    ready_idx = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      oldest_ready[e] = ready[e] && !(|(ready & older_q[e]));
-      if (oldest_ready[e]) begin
-        ready_idx = IdxWidth'(e);
+    for (int unsigned s = 0; s < Slots; s++) begin
+      upper[s] = SlotWidth'(s) >= turn_q;
+    end
+    ready_upper = slot_ready_q & upper;
+    turn_slot_upper = '0;
+    turn_slot_any = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (ready_upper[s]) begin
+        turn_slot_upper = SlotWidth'(s);
+      end
+      if (slot_ready_q[s]) begin
+        turn_slot_any = SlotWidth'(s);
       end
     end
-    ready_any = |ready;
+    turn_any   = |slot_ready_q;
+    turn_slot  = (|ready_upper) ? turn_slot_upper : turn_slot_any;
+
+    // One ready head per slot, so the match is one-hot
+    turn_entry = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      turn_match[e] = ready[e] && (slot_q[e] == turn_slot);
+      turn_entry |= {IdxWidth{turn_match[e]}} & IdxWidth'(e);
+    end
   end
 
   // R engine state
@@ -153,10 +191,18 @@ module hyd_port_rob #(
   logic [CountWidth-1:0] eng_left_q;
   logic eng_last_q;
   logic [ReqIdWidth-1:0] eng_id_q;
+  logic [SlotWidth-1:0] eng_slot_q;
 
   // RAM read in flight and its beat
   logic ram_pending_q;
+  logic ram_half_q;
   hyd_req_r_t ram_beat_q;
+
+  // Half line kept from the last arrival
+  logic hold_valid_q;
+  logic [IdxWidth-1:0] hold_entry_q;
+  logic hold_half_q;
+  logic [DataWidth-1:0] hold_data_q;
 
   // R queue
   hyd_req_r_t queue_data;
@@ -170,15 +216,10 @@ module hyd_port_rob #(
   assign queue_space = (QueueCountWidth'(queue_count) + QueueCountWidth'(ram_pending_q)) <
       QueueCountWidth'(QueueDepth);
 
-  // Start straight from an arriving first beat
-  logic [IdxWidth-1:0] beat_entry;
+  // Start straight from the arriving line when nothing else waits
   logic direct_start;
 
-  assign beat_entry = rd_beat_i.tag[IdxWidth-1:0];
-  assign direct_start = rd_beat_valid_i && !eng_active_q && !ready_any &&
-      valid_q[beat_entry] && head_ok_q[beat_entry] && !started_q[beat_entry] &&
-      (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
-      queue_space && !ram_pending_q;
+  assign direct_start = arrive_head && !eng_active_q && !turn_any && queue_space && !ram_pending_q;
 
   // Current beat
   logic cur_active;
@@ -189,12 +230,15 @@ module hyd_port_rob #(
   logic [CountWidth-1:0] cur_left;
   logic cur_last;
   logic [ReqIdWidth-1:0] cur_id;
+  logic [SlotWidth-1:0] cur_slot;
   logic cur_half;
+  logic from_line;
+  logic from_hold;
   logic from_ram;
-  logic from_bypass;
   logic issue;
   logic finish;
   logic cur_err;
+  logic [DataWidth-1:0] direct_data;
   logic [OffsetWidth-1:0] next_offset;
 
   always_comb begin
@@ -206,27 +250,32 @@ module hyd_port_rob #(
       cur_left = eng_left_q;
       cur_last = eng_last_q;
       cur_id = eng_id_q;
+      cur_slot = eng_slot_q;
     end else begin
-      cur_entry = beat_entry;
-      cur_offset = offset_q[beat_entry];
-      cur_size = size_q[beat_entry];
-      cur_wrap = wrap_q[beat_entry];
-      cur_left = beats_q[beat_entry];
-      cur_last = last_q[beat_entry];
-      cur_id = id_q[beat_entry];
+      cur_entry = line_entry;
+      cur_offset = offset_q[line_entry];
+      cur_size = size_q[line_entry];
+      cur_wrap = wrap_q[line_entry];
+      cur_left = beats_q[line_entry];
+      cur_last = last_q[line_entry];
+      cur_id = id_q[line_entry];
+      cur_slot = slot_q[line_entry];
     end
   end
 
+  // A started entry always has its line in the RAM by the next cycle. The held
+  // half saves the RAM read in the cycle after the arrival, which would
+  // otherwise leave a gap on R behind a bypassed first beat.
   assign cur_active = eng_active_q || direct_start;
   assign cur_half = cur_offset[OffsetWidth-1];
-  assign from_ram = arrived_q[cur_entry][cur_half];
-  assign from_bypass = rd_beat_valid_i && (beat_entry == cur_entry) &&
-      (rd_beat_i.beat == cur_half) && !ram_pending_q;
-  assign issue = cur_active && queue_space && (from_ram || from_bypass);
+  assign from_line = !eng_active_q;
+  assign from_hold = eng_active_q && hold_valid_q && (hold_entry_q == cur_entry) &&
+      (hold_half_q == cur_half) && !ram_pending_q;
+  assign from_ram = eng_active_q && !from_hold;
+  assign issue = cur_active && queue_space;
   assign finish = issue && (cur_left == CountWidth'(1));
-  assign cur_err = from_ram ? err_q[cur_entry][cur_half] : rd_beat_i.err;
-  assign grant_idx = ready_any ? ready_idx : (push_wake ? wake_entry : beat_entry);
-  assign load_grant = (ready_any || push_wake || push_arrive) && (!eng_active_q || finish);
+  assign cur_err = from_line ? rd_line_i.err[cur_half] : err_q[cur_entry][cur_half];
+  assign direct_data = from_hold ? hold_data_q : line_halves[cur_half];
 
   // Next beat address inside the line; the wrap mask keeps FIXED and short WRAP in place
   function automatic logic [OffsetWidth-1:0] step_offset(
@@ -242,12 +291,49 @@ module hyd_port_rob #(
 
   assign next_offset = step_offset(cur_offset, cur_size, cur_wrap);
 
+  // Next piece
+  //
+  // Waiting chains go first in turn order. With none waiting, a line arriving
+  // for a chain head starts next, and then the successor of the finishing
+  // piece, which has just had its turn.
+  logic [IdxWidth-1:0] wake_entry;
+  logic wake_ready;
+  logic arrive_ready;
+  logic grant_turn;
+  logic grant_arrive;
+  logic grant_wake;
+  logic load_grant;
+  logic [IdxWidth-1:0] grant_idx;
+  logic [SlotWidth-1:0] grant_slot;
+
+  assign wake_entry = next_q[cur_entry];
+  assign wake_ready = finish && has_next_q[cur_entry] &&
+      (arrived_q[wake_entry] || (rd_line_valid_i && (line_entry == wake_entry)));
+  assign arrive_ready = arrive_head && !direct_start;
+  assign load_grant = (turn_any || arrive_ready || wake_ready) && (!eng_active_q || finish);
+  assign grant_turn = load_grant && turn_any;
+  assign grant_arrive = load_grant && !turn_any && arrive_ready;
+  assign grant_wake = load_grant && !turn_any && !arrive_ready;
+
+  always_comb begin
+    if (turn_any) begin
+      grant_idx  = turn_entry;
+      grant_slot = turn_slot;
+    end else if (arrive_ready) begin
+      grant_idx  = line_entry;
+      grant_slot = slot_q[line_entry];
+    end else begin
+      grant_idx  = wake_entry;
+      grant_slot = cur_slot;
+    end
+  end
+
   // Look-ahead start
   //
-  // A piece that finishes on a bypassed beat leaves the RAM read port idle, so
-  // the first beat of the next entry is read in that same cycle when it is
-  // already in the RAM. Otherwise R idles for a cycle at every such hand-over.
-  // A one-beat entry takes the normal start instead.
+  // A piece that finishes on a direct beat leaves the RAM read port idle, so
+  // the first beat of the next entry is read in that same cycle when its line
+  // is already in the RAM. Otherwise R idles for a cycle at every such
+  // hand-over. A one-beat entry takes the normal start instead.
   logic look_ahead;
   logic head_half;
   logic queue_room_two;
@@ -257,8 +343,7 @@ module hyd_port_rob #(
   assign queue_room_two = (QueueCountWidth'(queue_count) + QueueCountWidth'(2)) <=
       QueueCountWidth'(QueueDepth);
   assign look_ahead = load_grant && finish && !from_ram && queue_room_two &&
-      arrived_q[grant_idx][head_half] &&
-      (beats_q[grant_idx] > CountWidth'(1));
+      arrived_q[grant_idx] && (beats_q[grant_idx] > CountWidth'(1));
 
   always_comb begin
     look_beat.id   = id_q[grant_idx];
@@ -277,6 +362,7 @@ module hyd_port_rob #(
       eng_left_q <= '0;
       eng_last_q <= 1'b0;
       eng_id_q <= '0;
+      eng_slot_q <= '0;
     end else if (load_grant) begin
       eng_active_q <= 1'b1;
       eng_entry_q  <= grant_idx;
@@ -291,6 +377,7 @@ module hyd_port_rob #(
       end
       eng_last_q <= last_q[grant_idx];
       eng_id_q   <= id_q[grant_idx];
+      eng_slot_q <= grant_slot;
     end else if (finish) begin
       eng_active_q <= 1'b0;
     end else if (issue) begin
@@ -302,32 +389,35 @@ module hyd_port_rob #(
       eng_left_q <= cur_left - 1'b1;
       eng_last_q <= cur_last;
       eng_id_q <= cur_id;
+      eng_slot_q <= cur_slot;
     end
   end
 
-  // Line data RAM, two beats per entry
+  // Line data RAM, a line per entry. A read returns both halves and the
+  // pending half picks one, which keeps one macro width for the reduced and
+  // full entry counts.
   logic ram_read;
-  logic [$clog2(RamDepth)-1:0] ram_raddr;
-  logic [$clog2(RamDepth)-1:0] ram_waddr;
-  logic [DataWidth-1:0] ram_rdata;
+  logic [IdxWidth-1:0] ram_entry;
+  logic ram_half;
+  line_halves_t ram_rdata;
 
   assign ram_read  = (issue && from_ram) || look_ahead;
-  assign ram_raddr = look_ahead ? {grant_idx, head_half} : {cur_entry, cur_half};
-  assign ram_waddr = {beat_entry, rd_beat_i.beat};
+  assign ram_entry = look_ahead ? grant_idx : cur_entry;
+  assign ram_half  = look_ahead ? head_half : cur_half;
 
   hyd_ram_1r1w #(
-      .Depth(RamDepth),
-      .Width(DataWidth),
+      .Depth(Entries),
+      .Width(LineDataWidth),
       .MaskWidth(1)
   ) u_data (
       .clk_i(clk_i),
       .re_i(ram_read),
-      .raddr_i(ram_raddr),
+      .raddr_i(ram_entry),
       .rdata_o(ram_rdata),
-      .we_i(rd_beat_valid_i),
-      .waddr_i(ram_waddr),
+      .we_i(rd_line_valid_i),
+      .waddr_i(line_entry),
       .wmask_i(1'b1),
-      .wdata_i(rd_beat_i.data)
+      .wdata_i(rd_line_i.data)
   );
 
   // Beat description
@@ -335,7 +425,7 @@ module hyd_port_rob #(
 
   always_comb begin
     issue_beat.id   = cur_id;
-    issue_beat.data = rd_beat_i.data;
+    issue_beat.data = direct_data;
     issue_beat.resp = cur_err ? RespSlverr : RespOkay;
     issue_beat.last = cur_last && (cur_left == CountWidth'(1));
   end
@@ -343,9 +433,13 @@ module hyd_port_rob #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_pending_q <= 1'b0;
+      ram_half_q <= 1'b0;
       ram_beat_q <= '0;
     end else begin
       ram_pending_q <= ram_read;
+      if (ram_read) begin
+        ram_half_q <= ram_half;
+      end
       if (look_ahead) begin
         ram_beat_q <= look_beat;
       end else if (ram_read) begin
@@ -354,12 +448,39 @@ module hyd_port_rob #(
     end
   end
 
-  // RAM reads and bypass beats never push in the same cycle, because a
-  // look-ahead read only follows a bypass push
+  // Held half: the second beat of a piece started from the line, or else the
+  // first beat of the arriving entry, which may start in the next cycle
+  logic hold_half;
+
+  assign hold_half = direct_start ? next_offset[OffsetWidth-1] : offset_q[line_entry][OffsetWidth-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_entry_q <= '0;
+      hold_half_q  <= 1'b0;
+    end else begin
+      hold_valid_q <= rd_line_valid_i;
+      if (rd_line_valid_i) begin
+        hold_entry_q <= line_entry;
+        hold_half_q  <= hold_half;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_line_valid_i) begin
+      hold_data_q <= line_halves[hold_half];
+    end
+  end
+
+  // RAM reads and direct beats never push in the same cycle: a direct beat
+  // waits for an idle RAM read port, and a look-ahead read only follows a
+  // direct push
   always_comb begin
     if (ram_pending_q) begin
       queue_data = ram_beat_q;
-      queue_data.data = ram_rdata;
+      queue_data.data = ram_rdata[ram_half_q];
     end else begin
       queue_data = issue_beat;
     end
@@ -385,60 +506,77 @@ module hyd_port_rob #(
   assign r_valid_o = !queue_empty;
   assign r_o = queue_out;
 
-  // Entries that become ready in this cycle
-  assign wake_entry = next_q[cur_entry];
-  assign push_wake = finish && has_next_q[cur_entry] &&
-      (arrived_q[wake_entry][offset_q[wake_entry][OffsetWidth-1]] ||
-      (rd_beat_valid_i && (beat_entry == wake_entry) &&
-      (rd_beat_i.beat == offset_q[wake_entry][OffsetWidth-1])));
-  assign push_arrive = rd_beat_valid_i && valid_q[beat_entry] && head_ok_q[beat_entry] &&
-      !started_q[beat_entry] && (rd_beat_i.beat == offset_q[beat_entry][OffsetWidth-1]) &&
-      !direct_start;
+  // An entry is freed with its last beat, because its line came before its start
+  assign release_o = finish;
 
-  // Age matrix: a new entry is younger than every valid one
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else if (alloc_i) begin
-      for (int unsigned e = 0; e < Entries; e++) begin
-        older_q[e][alloc_idx] <= 1'b0;
-      end
-      older_q[alloc_idx] <= valid_q;
-    end
-  end
-
-  // Release
-  logic [Entries-1:0] release_entry;
-
-  always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      logic [BeatsPerLine-1:0] arrived;
-      arrived = arrived_q[e];
-      if (rd_beat_valid_i && beat_entry == IdxWidth'(e)) begin
-        arrived[rd_beat_i.beat] = 1'b1;
-      end
-      release_entry[e] = valid_q[e] && (&arrived) &&
-          (streamed_q[e] || (finish && cur_entry == IdxWidth'(e)));
-    end
-  end
-
-  // Entries freed this cycle, at most one by a closing beat and one by a finish.
-  // The AR stage adds these to its room count, so they are formed from the two
-  // events rather than from a count over every entry.
-  logic release_by_beat;
-  logic release_by_finish;
-
-  assign release_by_beat = rd_beat_valid_i && valid_q[beat_entry] && streamed_q[beat_entry] &&
-      arrived_q[beat_entry][!rd_beat_i.beat];
-  assign release_by_finish = finish && (arrived_q[cur_entry][!cur_half] ||
-      (rd_beat_valid_i && (beat_entry == cur_entry) && (rd_beat_i.beat == !cur_half)));
-  assign release_count_o = 2'(release_by_beat) + 2'(release_by_finish);
-
-  // Entry updates
+  // Chain slots
+  //
+  // A new entry joins the chain of its ARID's tail and takes the chain's slot,
+  // even when that tail finishes in this very cycle. Otherwise it opens a
+  // chain in a free slot. A chain gives its slot back when its last entry
+  // finishes with no successor.
   logic pred_drains;
+  logic new_chain;
+  logic [SlotWidth-1:0] alloc_slot;
+  logic chain_ends;
+  logic [Slots-1:0] slot_free_after;
+  logic [SlotWidth-1:0] slot_free_next;
 
   assign pred_drains = finish && (cur_entry == pred_idx);
+  assign new_chain   = alloc_i && !pred_found;
+  assign alloc_slot  = pred_found ? slot_q[pred_idx] : slot_free_q;
+  assign chain_ends  = finish && !has_next_q[cur_entry] && !(alloc_i && pred_found && pred_drains);
 
+  always_comb begin
+    slot_free_after = ~slot_busy_q;
+    if (new_chain) begin
+      slot_free_after[slot_free_q] = 1'b0;
+    end
+    slot_free_next = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (slot_free_after[s]) begin
+        slot_free_next = SlotWidth'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q  <= '0;
+      slot_ready_q <= '0;
+      slot_free_q  <= '0;
+      turn_q       <= '0;
+    end else begin
+      slot_free_q <= slot_free_next;
+
+      if (chain_ends) begin
+        slot_busy_q[cur_slot] <= 1'b0;
+      end
+      if (new_chain) begin
+        slot_busy_q[slot_free_q] <= 1'b1;
+      end
+
+      // A head that gets its line, or a successor woken with its line in,
+      // waits for its turn unless it starts in this cycle
+      if (grant_turn) begin
+        slot_ready_q[turn_slot] <= 1'b0;
+      end
+      if (arrive_head && !direct_start && !grant_arrive) begin
+        slot_ready_q[slot_q[line_entry]] <= 1'b1;
+      end
+      if (wake_ready && !grant_wake) begin
+        slot_ready_q[cur_slot] <= 1'b1;
+      end
+
+      if (load_grant) begin
+        turn_q <= grant_slot + 1'b1;
+      end else if (direct_start) begin
+        turn_q <= cur_slot + 1'b1;
+      end
+    end
+  end
+
+  // Entry updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -450,17 +588,17 @@ module hyd_port_rob #(
       last_q <= '0;
       arrived_q <= '0;
       err_q <= '0;
-      head_ok_q <= '0;
+      head_q <= '0;
       tail_q <= '0;
       has_next_q <= '0;
       next_q <= '0;
       started_q <= '0;
-      streamed_q <= '0;
+      slot_q <= '0;
     end else begin
-      // Beat arrival
-      if (rd_beat_valid_i) begin
-        arrived_q[beat_entry][rd_beat_i.beat] <= 1'b1;
-        err_q[beat_entry][rd_beat_i.beat] <= rd_beat_i.err;
+      // Line arrival
+      if (rd_line_valid_i) begin
+        arrived_q[line_entry] <= 1'b1;
+        err_q[line_entry] <= rd_line_i.err;
       end
 
       // Start
@@ -468,22 +606,15 @@ module hyd_port_rob #(
         started_q[grant_idx] <= 1'b1;
       end
       if (direct_start) begin
-        started_q[beat_entry] <= 1'b1;
+        started_q[line_entry] <= 1'b1;
       end
 
-      // Drained on R: wake the same-ID successor
+      // Drained on R: free the entry and wake the same-ID successor
       if (finish) begin
-        streamed_q[cur_entry] <= 1'b1;
-        tail_q[cur_entry] <= 1'b0;
+        valid_q[cur_entry] <= 1'b0;
+        tail_q[cur_entry]  <= 1'b0;
         if (has_next_q[cur_entry]) begin
-          head_ok_q[next_q[cur_entry]] <= 1'b1;
-        end
-      end
-
-      // Freed once both beats are in, even the one the burst does not need
-      for (int unsigned e = 0; e < Entries; e++) begin
-        if (release_entry[e]) begin
-          valid_q[e] <= 1'b0;
+          head_q[next_q[cur_entry]] <= 1'b1;
         end
       end
 
@@ -496,13 +627,13 @@ module hyd_port_rob #(
         wrap_q[alloc_idx] <= alloc_wrap_i;
         beats_q[alloc_idx] <= alloc_beats_i;
         last_q[alloc_idx] <= alloc_last_i;
-        arrived_q[alloc_idx] <= '0;
+        arrived_q[alloc_idx] <= 1'b0;
         err_q[alloc_idx] <= '0;
         started_q[alloc_idx] <= 1'b0;
-        streamed_q[alloc_idx] <= 1'b0;
         tail_q[alloc_idx] <= 1'b1;
         has_next_q[alloc_idx] <= 1'b0;
-        head_ok_q[alloc_idx] <= !pred_found || pred_drains;
+        head_q[alloc_idx] <= !pred_found || pred_drains;
+        slot_q[alloc_idx] <= alloc_slot;
         if (pred_found && !pred_drains) begin
           tail_q[pred_idx] <= 1'b0;
           has_next_q[pred_idx] <= 1'b1;
@@ -520,67 +651,91 @@ module hyd_port_rob #(
   endclocking
   default disable iff (!rst_ni);
 
+  initial begin
+    assert (Entries == (1 << IdxWidth))
+    else $error("hyd_port_rob: the turn pointer wraps only over a power-of-two entry count");
+  end
+
   // R handshake stability
   assert property (r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))
   else $error("hyd_port_rob: R changed before RREADY");
 
-  // No overflow, no stray beats
+  // No overflow, no stray lines
   assert property (alloc_i |-> free_valid_q && !valid_q[alloc_idx])
   else $error("hyd_port_rob: allocation into a busy entry");
-  assert property (rd_beat_valid_i |-> valid_q[beat_entry])
-  else $error("hyd_port_rob: beat for a free entry");
-  assert property (rd_beat_valid_i |-> !arrived_q[beat_entry][rd_beat_i.beat])
-  else $error("hyd_port_rob: beat arrived twice");
+  assert property (rd_line_valid_i |-> valid_q[line_entry] && !arrived_q[line_entry])
+  else $error("hyd_port_rob: line for a free entry or arrived twice");
   assert property (queue_push |-> !queue_full)
   else $error("hyd_port_rob: R queue overflow");
   assert property (ram_pending_q |-> !(issue && !from_ram))
   else $error("hyd_port_rob: two pushes in one cycle");
-  assert property (rd_beat_valid_i |-> rd_beat_i.last == arrived_q[beat_entry][!rd_beat_i.beat])
-  else $error("hyd_port_rob: last flag does not close the line");
   assert property ($onehot0(tail_match))
   else $error("hyd_port_rob: two tails for one ARID");
+  assert property (eng_active_q |-> valid_q[eng_entry_q] && arrived_q[eng_entry_q])
+  else $error("hyd_port_rob: engine on an entry without its line");
+  assert property (release_o |-> valid_q[cur_entry] && (arrived_q[cur_entry] || from_line))
+  else $error("hyd_port_rob: entry freed before its line arrived");
 
-  // Freed entries as the AR stage counts them
-  assert property (release_count_o == 2'($countones(release_entry)))
-  else $error("hyd_port_rob: release count differs from the entries freed");
+  // Slots follow the chains
+  logic [Slots-1:0] slot_has_entry;
+  logic [Slots-1:0] slot_has_ready;
+  logic [Slots-1:0] slot_heads_ok;
 
-  // The engine starts the oldest ready entry
-  assert property ($onehot0(oldest_ready))
-  else $error("hyd_port_rob: two oldest ready entries");
-  assert property (ready_any |-> $onehot(oldest_ready))
-  else $error("hyd_port_rob: ready entries without an oldest one");
-  assert property (push_wake |-> valid_q[wake_entry] && !started_q[wake_entry])
-  else $error("hyd_port_rob: woken entry is not waiting");
-  assert property (load_grant && ready_any |-> ready[grant_idx] && !(|(ready & older_q[grant_idx])))
-  else $error("hyd_port_rob: started an entry that is not the oldest ready one");
-
-  // Allocation numbers kept beside the matrix check its order
-  longint unsigned alloc_count_q;
-  longint unsigned alloc_number_q[Entries];
-  logic grant_is_oldest;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_count_q <= 0;
-    end else if (alloc_i) begin
-      alloc_count_q <= alloc_count_q + 1;
-      alloc_number_q[alloc_idx] <= alloc_count_q;
+  always_comb begin
+    slot_has_entry = '0;
+    slot_has_ready = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      int unsigned heads;
+      heads = 0;
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (valid_q[e] && slot_q[e] == SlotWidth'(s)) begin
+          slot_has_entry[s] = 1'b1;
+          heads += int'(head_q[e]);
+        end
+        if (ready[e] && slot_q[e] == SlotWidth'(s)) begin
+          slot_has_ready[s] = 1'b1;
+        end
+      end
+      slot_heads_ok[s] = !slot_has_entry[s] || heads == 1;
     end
   end
 
+  assert property (slot_busy_q == slot_has_entry)
+  else $error("hyd_port_rob: slot busy flags differ from the chains");
+  assert property (slot_ready_q == slot_has_ready)
+  else $error("hyd_port_rob: slot ready flags differ from the chain heads");
+  assert property (&slot_heads_ok)
+  else $error("hyd_port_rob: a chain without exactly one head");
+  assert property (new_chain |-> !slot_busy_q[slot_free_q])
+  else $error("hyd_port_rob: new chain in a busy slot");
+  assert property ($onehot0(turn_match))
+  else $error("hyd_port_rob: two ready heads in one slot");
+
+  // The first waiting slot from the turn pointer starts
+  logic turn_first;
+
   always_comb begin
-    grant_is_oldest = 1'b1;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (ready[e] && alloc_number_q[e] < alloc_number_q[grant_idx]) begin
-        grant_is_oldest = 1'b0;
+    logic reached;
+    turn_first = 1'b1;
+    reached = 1'b0;
+    for (int unsigned distance = 0; distance < Slots; distance++) begin
+      logic [SlotWidth-1:0] slot;
+      slot = turn_q + SlotWidth'(distance);
+      reached |= slot == turn_slot;
+      if (!reached && slot_ready_q[slot]) begin
+        turn_first = 1'b0;
       end
     end
   end
 
-  assert property (load_grant && ready_any |-> grant_is_oldest)
-  else $error("hyd_port_rob: a younger ready entry started first");
+  assert property (turn_any |-> turn_first && $onehot(turn_match))
+  else $error("hyd_port_rob: turn skipped a waiting chain");
+  assert property (load_grant |-> valid_q[grant_idx] && !started_q[grant_idx])
+  else $error("hyd_port_rob: started an entry that is not waiting");
+  assert property (direct_start |-> !turn_any)
+  else $error("hyd_port_rob: arriving line started ahead of a waiting chain");
   assert property (look_ahead |-> !ram_pending_q)
-  else $error("hyd_port_rob: look-ahead read of a beat not in the RAM");
+  else $error("hyd_port_rob: look-ahead read beside a pending read");
   assert property (look_ahead |=> queue_push)
   else $error("hyd_port_rob: look-ahead beat lost");
 

@@ -337,7 +337,6 @@ package port_tb_pkg;
     typedef struct {
       line_t real_line;
       port_burst owner;
-      bit first_sent;
     } open_read_t;
     open_read_t open_reads[int];
     int parked_seen;
@@ -350,10 +349,6 @@ package port_tb_pkg;
     int ack_min, ack_max;
     int miss_percent;
     int gap_percent;
-
-    // Return channel
-    bit second_pending;
-    slice_req_t current;
 
     int errors;
     int read_requests, write_requests;
@@ -410,13 +405,12 @@ package port_tb_pkg;
       open_reads.delete();
       reads.delete();
       foreach (acks[s]) acks[s].delete();
-      second_pending = 0;
     endfunction
 
     function bit empty();
       foreach (buffer[s, b, k]) if (buffer[s][b][k].size() != 0) return 0;
       foreach (acks[s]) if (acks[s].size() != 0) return 0;
-      return reads.size() == 0 && !second_pending;
+      return reads.size() == 0;
     endfunction
 
     function int pick(int low, int high);
@@ -431,7 +425,7 @@ package port_tb_pkg;
       int kind;
       slice = int'(req.line[SliceBits-1:0]);
       bank  = int'(req.line[SliceBits]);
-      kind = req.write ? KindWrite : KindRead;
+      kind  = req.write ? KindWrite : KindRead;
       if (buffer[slice][bank][kind].size() >= Cfg.ReqBufDepth) begin
         $error("slice %0d bank %0d: %s request without a credit", slice, bank,
                req.write ? "write" : "read");
@@ -443,14 +437,14 @@ package port_tb_pkg;
       entry.due = now + longint'(pick(accept_min, accept_max));
       buffer[slice][bank][kind].push_back(entry);
 
-      // A read of one ARID and line reaches the slice only after the first beat
-      // of every older read of that ARID and line, pieces of its own burst aside
+      // A read of one ARID and line reaches the slice only after the line of
+      // every older read of that ARID and line, pieces of its own burst aside
       if (!req.write && owner != null) begin
         foreach (open_reads[tag]) begin
           if (open_reads[tag].owner != null && open_reads[tag].owner != owner &&
               open_reads[tag].owner.id == owner.id &&
-              open_reads[tag].real_line == entry.real_line && !open_reads[tag].first_sent) begin
-            $error("read %s of line %0h sent before the first beat of %s", owner.describe(),
+              open_reads[tag].real_line == entry.real_line) begin
+            $error("read %s of line %0h sent before the line of %s", owner.describe(),
                    entry.real_line, open_reads[tag].owner.describe());
             errors++;
           end
@@ -459,7 +453,7 @@ package port_tb_pkg;
           $error("read tag %0d sent while still open", req.tag);
           errors++;
         end
-        open_reads[int'(req.tag)] = '{real_line: entry.real_line, owner: owner, first_sent: 0};
+        open_reads[int'(req.tag)] = '{real_line: entry.real_line, owner: owner};
       end
       if (req.write) write_requests++;
       else read_requests++;
@@ -469,12 +463,12 @@ package port_tb_pkg;
     function void drive(longint now);
       logic [NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit;
       logic rd_valid;
-      hyd_rd_beat_t beat;
+      hyd_rd_line_t line;
       logic [NumSlices-1:0] ack_valid;
       hyd_wr_ack_t [NumSlices-1:0] ack;
       credit = '0;
       rd_valid = 0;
-      beat = '0;
+      line = '0;
       ack_valid = '0;
       ack = '0;
 
@@ -518,34 +512,23 @@ package port_tb_pkg;
         end
       end
 
-      // Both beats of a line back to back, critical half first
-      if (second_pending) begin
-        rd_valid = 1;
-        beat.tag = current.req.tag;
-        beat.beat = !current.req.crit_beat;
-        beat.last = 1;
-        beat.err = current.err;
-        beat.data = current.data[beat.beat*DataWidth+:DataWidth];
-        second_pending = 0;
-        open_reads.delete(int'(current.req.tag));
-      end else if ($urandom_range(99) >= gap_percent) begin
+      // One whole line per cycle
+      if ($urandom_range(99) >= gap_percent) begin
         int due[$];
         foreach (reads[i]) if (reads[i].due <= now) due.push_back(i);
         if (due.size() != 0) begin
           int pick_idx;
+          slice_req_t entry;
           pick_idx = due[$urandom_range(due.size()-1)];
-          current  = reads[pick_idx];
+          entry = reads[pick_idx];
           reads.delete(pick_idx);
-          rd_valid = 1;
-          beat.tag = current.req.tag;
-          beat.beat = current.req.crit_beat;
-          beat.last = 0;
-          beat.err = current.err;
-          beat.data = current.data[beat.beat*DataWidth+:DataWidth];
-          second_pending = 1;
-          if (open_reads.exists(int'(current.req.tag))) open_reads[int'(current.req.tag)].first_sent = 1;
-          if (current.owner != null && current.owner.first_data_cycle < 0)
-            current.owner.first_data_cycle = now + 1;
+          rd_valid  = 1;
+          line.tag  = entry.req.tag;
+          line.err  = {BeatsPerLine{entry.err}};
+          line.data = entry.data;
+          open_reads.delete(int'(entry.req.tag));
+          if (entry.owner != null && entry.owner.first_data_cycle < 0)
+            entry.owner.first_data_cycle = now + 1;
         end
       end
 
@@ -567,8 +550,8 @@ package port_tb_pkg;
       end
 
       vif.credit = credit;
-      vif.rd_beat_valid = rd_valid;
-      vif.rd_beat = beat;
+      vif.rd_line_valid = rd_valid;
+      vif.rd_line = line;
       vif.ack_valid = ack_valid;
       vif.ack = ack;
     endfunction
@@ -603,6 +586,10 @@ package port_tb_pkg;
     // R interleave tracking
     bit last_r_valid;
     bit [ReqIdWidth-1:0] last_r_id;
+
+    // ARIDs of the line pieces in the order they start on R
+    bit log_pieces;
+    bit [ReqIdWidth-1:0] piece_log[$];
 
     // Reorder-buffer occupancy as the testbench counts it
     int read_pieces_open;
@@ -842,7 +829,7 @@ package port_tb_pkg;
         if (read_pieces_claimed >= Cfg.RobEntries + 5)
           fail($sformatf("AR taken with %0d read pieces open", read_pieces_claimed));
         read_pieces_claimed += burst.piece_line.size();
-        burst.addr_done = 1;
+        burst.addr_done  = 1;
         burst.addr_cycle = cycle;
         r_queue[burst.id].push_back(burst);
         ar_active = 0;
@@ -906,6 +893,11 @@ package port_tb_pkg;
       end
       last_r_valid = 1;
       last_r_id = r.id;
+
+      if (log_pieces && (beat == 0 ||
+          burst.beat_addr[beat][AddrWidth-1:LineOffsetWidth] !=
+          burst.beat_addr[beat-1][AddrWidth-1:LineOffsetWidth]))
+        piece_log.push_back(r.id);
 
       lanes = burst.lane_mask(beat);
       for (int lane = 0; lane < BusBytes; lane++)
@@ -1138,8 +1130,8 @@ package port_tb_pkg;
       vif.axi_req = req;
       vif.accept = 1;
       vif.credit = '0;
-      vif.rd_beat_valid = 0;
-      vif.rd_beat = '0;
+      vif.rd_line_valid = 0;
+      vif.rd_line = '0;
       vif.ack_valid = '0;
       vif.ack = '0;
     endfunction
@@ -1274,7 +1266,7 @@ package port_tb_pkg;
       port_burst writes[$];
       int waited;
       bit all_done;
-      slices.frozen[0][0][KindRead] = 1;
+      slices.frozen[0][0][KindRead]  = 1;
       slices.frozen[0][0][KindWrite] = 1;
       for (int n = 0; n < Cfg.ReqBufDepth + 2; n++) void'(make_targeted(0, 0, 0, 1));
       run_cycles(30);
@@ -1292,7 +1284,7 @@ package port_tb_pkg;
         foreach (writes[i]) if (!writes[i].complete) all_done = 0;
       end
       if (!all_done) fail("writes to free buffers waited behind reads to a full one");
-      slices.frozen[0][0][KindRead] = 0;
+      slices.frozen[0][0][KindRead]  = 0;
       slices.frozen[0][0][KindWrite] = 0;
     endtask
 
@@ -1302,7 +1294,8 @@ package port_tb_pkg;
       int waited;
       bit all_done;
       slices.frozen[0][0][frozen_kind] = 1;
-      for (int n = 0; n < Cfg.ReqBufDepth + 2; n++) void'(make_targeted(frozen_kind == KindWrite, 0, 0, 1));
+      for (int n = 0; n < Cfg.ReqBufDepth + 2; n++)
+        void'(make_targeted(frozen_kind == KindWrite, 0, 0, 1));
       run_cycles(30);
       for (int n = 0; n < 6; n++) begin
         port_burst burst;
@@ -1318,9 +1311,11 @@ package port_tb_pkg;
         foreach (others[i]) if (!others[i].complete) all_done = 0;
       end
       if (!all_done)
-        fail($sformatf("%s to bank 0 of slice 0 waited behind %s without credits",
-                       frozen_kind == KindRead ? "writes" : "reads",
-                       frozen_kind == KindRead ? "reads" : "writes"));
+        fail($sformatf(
+             "%s to bank 0 of slice 0 waited behind %s without credits",
+             frozen_kind == KindRead ? "writes" : "reads",
+             frozen_kind == KindRead ? "reads" : "writes"
+             ));
       slices.frozen[0][0][frozen_kind] = 0;
     endtask
 
@@ -1342,7 +1337,7 @@ package port_tb_pkg;
     task check_parking();
       port_burst first, parked, behind;
       line_t line;
-      first = make_line_read(addr_t'(32'h3_8000), 8'h33);
+      first  = make_line_read(addr_t'(32'h3_8000), 8'h33);
       parked = make_line_read(addr_t'(32'h3_8000), 8'h33);
       behind = make_line_read(addr_t'(32'h3_9040), 8'h33);
       if (conflicts(first) || conflicts(behind)) return;
@@ -1355,50 +1350,153 @@ package port_tb_pkg;
       add_burst(behind);
       while (!first.complete || !parked.complete || !behind.complete) step();
       if (parked.req_cycle <= first.first_data_cycle)
-        fail($sformatf("same-ID read of line %0h sent in cycle %0d, before the first beat in %0d",
-                       line, parked.req_cycle, first.first_data_cycle));
+        fail($sformatf(
+             "same-ID read of line %0h sent in cycle %0d, before the first beat in %0d",
+             line,
+             parked.req_cycle,
+             first.first_data_cycle
+             ));
       if (behind.req_cycle < 0 || behind.req_cycle >= first.first_data_cycle)
-        fail($sformatf("read behind a parked one sent in cycle %0d, first beat in %0d",
-                       behind.req_cycle, first.first_data_cycle));
+        fail($sformatf(
+             "read behind a parked one sent in cycle %0d, first beat in %0d",
+             behind.req_cycle,
+             first.first_data_cycle
+             ));
       run_cycles(4);
     endtask
 
-    // With R stalled, lines of different IDs arrive youngest first, and R then
-    // starts them oldest first. The first three are already in the R queue and
-    // the engine when R opens.
-    task check_oldest_first_r();
-      localparam int Lines = 10;
-      localparam int Started = 3;
+    // ARIDs take turns on R. With R stalled, three ARIDs queue chains of
+    // different lengths, one of them partly a four-line burst. Once R opens,
+    // between two pieces of one ARID every other ARID that still has pieces
+    // sends exactly one. The first three pieces may have started before every
+    // line was in, so windows start from the third.
+    task check_turns_r();
+      localparam int Started = 2;
+      localparam int Ids = 3;
+      localparam int Lines[Ids] = '{6, 4, 2};
       port_burst reads[$];
-      port_burst by_r[$];
+      int waited;
       r_ready_percent = 0;
-      for (int n = 0; n < Lines; n++) begin
-        port_burst burst;
-        burst = make_line_read(addr_t'(32'h3_c000) + addr_t'(n * 32'h140), 8'(8'h40 + n));
-        if (conflicts(burst)) continue;
-        slices.extra_delay[burst.lines[0]] = 4 * (Lines - n);
-        add_burst(burst);
-        reads.push_back(burst);
-        run_cycles(1);
-      end
-      begin
-        bit all_in;
-        all_in = 0;
-        while (!all_in) begin
-          step();
-          all_in = 1;
-          foreach (reads[i]) if (reads[i].first_data_cycle < 0) all_in = 0;
+      ar_percent = 100;
+      for (int id = 0; id < Ids; id++) begin
+        for (int n = 0; n < Lines[id]; n++) begin
+          port_burst burst;
+          burst =
+              make_line_read(addr_t'(32'h3_c000) + addr_t'((id * 8 + n) * 32'h140), 8'(8'h60 + id));
+          if (conflicts(burst)) continue;
+          add_burst(burst);
+          reads.push_back(burst);
         end
       end
-      slices.extra_delay.delete();
+      begin
+        port_burst burst;
+        burst = new(0);
+        burst.burst = BurstIncr;
+        burst.size = 3'd5;
+        burst.len = 8'd7;
+        burst.addr = RegionBase + addr_t'(32'h3_e000);
+        burst.id = 8'h60;
+        burst.user = '0;
+        burst.plan();
+        if (!conflicts(burst)) begin
+          add_burst(burst);
+          reads.push_back(burst);
+        end
+      end
+
+      // Every line in the reorder buffer before R opens
+      waited = 0;
+      while ((ar_queue.size() != 0 || !slices.empty()) && waited < 1000) begin
+        step();
+        waited++;
+      end
       run_cycles(4);
+      if (waited >= 1000) fail("lines for the turn check did not arrive");
+
+      piece_log.delete();
+      log_pieces = 1;
       r_ready_percent = 100;
       foreach (reads[i]) while (!reads[i].complete) step();
-      by_r = reads;
-      by_r.sort(burst) with (burst.first_r_cycle);
-      for (int i = Started + 1; i < by_r.size(); i++)
-      if (by_r[i].addr_cycle < by_r[i-1].addr_cycle)
-        fail($sformatf("R started %s before the older %s", by_r[i-1].describe(), by_r[i].describe()));
+      log_pieces = 0;
+      ar_percent = 50;
+
+      for (int i = Started; i < piece_log.size(); i++) begin
+        int next;
+        next = -1;
+        for (int j = i + 1; j < piece_log.size() && next < 0; j++)
+        if (piece_log[j] == piece_log[i]) next = j;
+        if (next < 0) continue;
+        for (int other = 0; other < Ids; other++) begin
+          bit [ReqIdWidth-1:0] id;
+          int between;
+          int later;
+          id = 8'(8'h60 + other);
+          if (id == piece_log[i]) continue;
+          between = 0;
+          later   = 0;
+          for (int j = i + 1; j < piece_log.size(); j++) begin
+            if (piece_log[j] == id) begin
+              later++;
+              if (j < next) between++;
+            end
+          end
+          if (later != 0 && between != 1)
+            fail($sformatf(
+                 "ID %0h sent pieces %0d and %0d with %0d pieces of ID %0h between",
+                 piece_log[i],
+                 i,
+                 next,
+                 between,
+                 id
+                 ));
+        end
+      end
+      run_cycles(4);
+    endtask
+
+    // A miss of one ARID returns with 16 same-ID hits queued behind it, and a
+    // hit of another ARID arrives just after. That hit waits for at most the
+    // piece on R and the beats already queued, not for the rest of the chain.
+    task check_fair_r();
+      localparam int Hits = 16;
+      port_burst miss;
+      port_burst fast;
+      port_burst hits[$];
+      int behind;
+      miss = make_line_read(addr_t'(32'h3_d000), 8'h70);
+      if (conflicts(miss)) return;
+      ar_percent = 100;
+      slices.extra_delay[miss.lines[0]] = 80;
+      add_burst(miss);
+      while (miss.req_cycle < 0) step();
+      slices.extra_delay.delete();
+      for (int n = 0; n < Hits; n++) begin
+        port_burst burst;
+        burst = make_line_read(addr_t'(32'h3_d040) + addr_t'(n * 32'h140), 8'h70);
+        if (conflicts(burst)) continue;
+        add_burst(burst);
+        hits.push_back(burst);
+      end
+      while (cycle < miss.req_cycle + 80) step();
+      fast = make_line_read(addr_t'(32'h3_f000), 8'h71);
+      if (conflicts(fast)) return;
+      add_burst(fast);
+      while (!fast.complete) step();
+      foreach (hits[i]) while (!hits[i].complete) step();
+      ar_percent = 50;
+
+      behind = 0;
+      foreach (hits[i]) if (hits[i].first_r_cycle > fast.first_r_cycle) behind++;
+      $display("port_tb: hit of ID 71 waited %0d cycles on R, ahead of %0d of %0d ID 70 hits",
+               fast.first_r_cycle - fast.first_data_cycle, behind, hits.size());
+      if (behind < Hits / 2)
+        fail($sformatf("ID 71 arrived with only %0d of the ID 70 hits still waiting", behind));
+      if (fast.first_r_cycle > fast.first_data_cycle + 6)
+        fail($sformatf(
+             "hit of ID 71 waited on R from cycle %0d to %0d behind the ID 70 chain",
+             fast.first_data_cycle,
+             fast.first_r_cycle
+             ));
       run_cycles(4);
     endtask
 
@@ -1546,7 +1644,9 @@ package port_tb_pkg;
       drain(500);
       check_parking();
       drain(500);
-      check_oldest_first_r();
+      check_turns_r();
+      drain(500);
+      check_fair_r();
       drain(500);
       check_full_rob_accept();
       drain(500);
