@@ -266,7 +266,7 @@ module hyd_perf_port_probe (
   end
 endmodule
 
-// Slice: requests arriving, read beats leaving
+// Slice: requests arriving, read lines leaving
 module hyd_perf_slice_probe #(
     parameter int unsigned Ports = 4
 ) (
@@ -274,9 +274,9 @@ module hyd_perf_slice_probe #(
     input logic                                 rst_ni,
     input logic                   [Ports-1:0]   request_i,
     input hyd_pkg::hyd_line_req_t [Ports-1:0]   request_req_i,
-    input logic                   [Ports-1:0]   beat_i,
-    input hyd_pkg::hyd_rd_beat_t  [Ports-1:0]   beat_data_i,
-    input logic                   [Ports-1:0]   beat_ready_i
+    input logic                   [Ports-1:0]   line_i,
+    input hyd_pkg::hyd_rd_line_t  [Ports-1:0]   line_data_i,
+    input logic                   [Ports-1:0]   line_ready_i
 );
   string slice_name;
 
@@ -297,8 +297,8 @@ module hyd_perf_slice_probe #(
           a.line  = longint'(request_req_i[p].line);
           hyd_perf_probe_pkg::arrivals.push_back(a);
         end
-        if (beat_i[p] && beat_ready_i[p]) begin
-          hyd_perf_probe_pkg::read_leaves_slice(p, beat_data_i[p].tag);
+        if (line_i[p] && line_ready_i[p]) begin
+          hyd_perf_probe_pkg::read_leaves_slice(p, line_data_i[p].tag);
         end
       end
     end
@@ -365,9 +365,9 @@ bind hyd_slice hyd_perf_slice_probe #(
     .rst_ni       (rst_ni),
     .request_i    (req_valid_i),
     .request_req_i(req_i),
-    .beat_i       (rd_valid_o),
-    .beat_data_i  (rd_beat_o),
-    .beat_ready_i (rd_ready_i)
+    .line_i       (rd_valid_o),
+    .line_data_i  (rd_line_o),
+    .line_ready_i (rd_ready_i)
 );
 
 bind hyd_slice_rsp hyd_perf_rsp_probe #(

@@ -220,13 +220,7 @@ module hyd_data_pipe
   // S4: read response and window event
   assign rd_push_o = s4_q.valid && s4_q.respond;
   assign rd_port_o = s4_q.port;
-  assign rd_line_o = '{
-          tag: s4_q.tag,
-          age: s4_q.age,
-          crit_beat: s4_q.crit_beat,
-          err: s4_err_q,
-          data: s4_data_q
-      };
+  assign rd_line_o = '{tag: s4_q.tag, err: s4_err_q, data: s4_data_q};
 
   always_comb begin
     event_o = '0;

@@ -88,8 +88,6 @@ module hyd_mshr_file
   logic [NumMshrs-1:0] event_en_q;
   logic [NumMshrs-1:0][NumReadSlots-1:0][PortIdWidth-1:0] slot_port_q;
   logic [NumMshrs-1:0][NumReadSlots-1:0][RobIdxWidth-1:0] slot_tag_q;
-  logic [NumMshrs-1:0][NumReadSlots-1:0][AgeWidth-1:0] slot_age_q;
-  logic [NumMshrs-1:0][NumReadSlots-1:0] slot_crit_q;
 
   // Written bytes and poison; the line data is in the RAMs
   logic [NumMshrs-1:0][LineMaskWidth-1:0] written_q;
@@ -372,8 +370,6 @@ module hyd_mshr_file
   logic [IdxBits-1:0] rsp_idx_q;
   logic [PortIdWidth-1:0] rsp_port_q;
   logic [RobIdxWidth-1:0] rsp_tag_q;
-  logic [AgeWidth-1:0] rsp_age_q;
-  logic rsp_crit_q;
   logic rsp_err_q;
 
   always_comb begin
@@ -419,8 +415,6 @@ module hyd_mshr_file
       rsp_idx_q   <= '0;
       rsp_port_q  <= '0;
       rsp_tag_q   <= '0;
-      rsp_age_q   <= '0;
-      rsp_crit_q  <= 1'b0;
       rsp_err_q   <= 1'b0;
       for (int unsigned port = 0; port < NumPorts; port++) begin
         rsp_credit_q[port] <= CreditWidth'(MshrRspDepth);
@@ -431,8 +425,6 @@ module hyd_mshr_file
         rsp_idx_q  <= rsp_sel;
         rsp_port_q <= slot_port_q[rsp_sel][rsp_slot];
         rsp_tag_q  <= slot_tag_q[rsp_sel][rsp_slot];
-        rsp_age_q  <= slot_age_q[rsp_sel][rsp_slot];
-        rsp_crit_q <= slot_crit_q[rsp_sel][rsp_slot];
         rsp_err_q  <= fill_err_q[rsp_sel] || (|poison_q[rsp_sel]);
       end
       for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -443,14 +435,8 @@ module hyd_mshr_file
   end
 
   assign rsp_valid_o = rsp_valid_q;
-  assign rsp_port_o = rsp_port_q;
-  assign rsp_line_o = '{
-          tag: rsp_tag_q,
-          age: rsp_age_q,
-          crit_beat: rsp_crit_q,
-          err: rsp_err_q,
-          data: buf_read_data
-      };
+  assign rsp_port_o  = rsp_port_q;
+  assign rsp_line_o  = '{tag: rsp_tag_q, err: rsp_err_q, data: buf_read_data};
 
   // Per-MSHR events of this cycle
   logic [NumMshrs-1:0] alloc_now;
@@ -634,15 +620,11 @@ module hyd_mshr_file
         event_en_q[i] <= upd_sel[i].event_en;
         slot_port_q[i][0] <= upd_sel[i].port;
         slot_tag_q[i][0] <= upd_sel[i].tag;
-        slot_age_q[i][0] <= upd_sel[i].age;
-        slot_crit_q[i][0] <= upd_sel[i].crit_beat;
       end else if (merge_now[i] && !upd_sel[i].write) begin
         for (int unsigned slot = 0; slot < NumReadSlots; slot++) begin
           if (slot_free_first[i][slot]) begin
             slot_port_q[i][slot] <= upd_sel[i].port;
             slot_tag_q[i][slot]  <= upd_sel[i].tag;
-            slot_age_q[i][slot]  <= upd_sel[i].age;
-            slot_crit_q[i][slot] <= upd_sel[i].crit_beat;
           end
         end
       end

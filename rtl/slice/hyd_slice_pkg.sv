@@ -135,8 +135,6 @@ package hyd_slice_pkg;
   // Read response waiting for the return path
   typedef struct packed {
     logic [RobIdxWidth-1:0] tag;
-    logic [AgeWidth-1:0] age;
-    logic crit_beat;
     logic err;
     logic [LineDataWidth-1:0] data;
   } hyd_rsp_line_t;

@@ -1,10 +1,10 @@
 // Read response and write acknowledge queues of a slice
 //
 // Each port has a read queue per bank, fed at S4, and one fed from the MSHR line
-// buffers. A line leaves as two beats in consecutive cycles, the requested beat
-// first, and the next line is the oldest of the three queue heads by the age
-// stamped at the port. Write acknowledges have a queue per bank and leave one
-// per cycle, never stalled.
+// buffers. The three queues of a port take turns round robin, one whole line per
+// cycle, and a head that has waited AgeLimit cycles goes ahead of the rotation.
+// A line stays offered until the return takes it. Write acknowledges have a queue
+// per bank and leave one per cycle, never stalled.
 module hyd_slice_rsp
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -23,7 +23,7 @@ module hyd_slice_rsp
     input  logic          [    PortIdWidth-1:0]                      mshr_rd_port_i,
     input  hyd_rsp_line_t                                            mshr_rd_line_i,
     output logic          [Cfg.NumReqPorts-1:0]                      rd_valid_o,
-    output hyd_rd_beat_t  [Cfg.NumReqPorts-1:0]                      rd_beat_o,
+    output hyd_rd_line_t  [Cfg.NumReqPorts-1:0]                      rd_line_o,
     input  logic          [Cfg.NumReqPorts-1:0]                      rd_ready_i,
     output logic          [Cfg.NumReqPorts-1:0]                      ack_valid_o,
     output hyd_wr_ack_t   [Cfg.NumReqPorts-1:0]                      ack_o,
@@ -36,41 +36,29 @@ module hyd_slice_rsp
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned NumSources = BanksPerSlice + 1;
   localparam int unsigned MshrSource = BanksPerSlice;
-  localparam int unsigned SourceBits = 2;
+  localparam int unsigned SourceBits = $clog2(NumSources);
 
-  function automatic logic goes_first(logic [AgeWidth-1:0] age, logic [AgeWidth-1:0] other_age,
-                                      logic lower);
-    return age_older(age, other_age) || ((age == other_age) && lower);
-  endfunction
+  typedef logic [SourceBits-1:0] source_t;
 
   logic [NumPorts-1:0] port_idle;
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
     logic [NumSources-1:0] push;
     hyd_rsp_line_t [NumSources-1:0] push_line;
-    logic [NumSources-1:0] pop;
-    logic [NumSources-1:0] empty;
-    hyd_rsp_line_t [NumSources-1:0] head;
     logic [NumSources-1:0] head_valid_q;
     hyd_rsp_line_t [NumSources-1:0] head_q;
-    logic [NumSources-1:0][NumSources-1:0] before_q;
     logic [NumSources-1:0] head_load;
-    logic [NumSources-1:0] valid_next;
-    hyd_rsp_line_t [NumSources-1:0] head_next;
-    hyd_rsp_line_t [NumSources-1:0] load_line;
-    logic [NumSources-1:0][AgeWidth-1:0] stay_age;
-    logic [NumSources-1:0][NumSources-1:0] before_next;
     logic [NumSources-1:0] store_push;
     logic [NumSources-1:0] store_pop;
     logic [NumSources-1:0] store_empty;
     hyd_rsp_line_t [NumSources-1:0] store_head;
-    logic busy_q;
-    logic hold_q;
-    logic [SourceBits-1:0] source_q;
-    logic [NumSources-1:0] oldest;
-    logic [SourceBits-1:0] pick;
-    logic [SourceBits-1:0] source;
-    logic any_ready;
+    logic [NumSources-1:0] pop;
+    logic [NumSources-1:0] request;
+    source_t grant_idx;
+    logic choose;
+    logic held_q;
+    source_t held_source_q;
+    source_t source;
     logic [BanksPerSlice-1:0] ack_push;
     logic [BanksPerSlice-1:0] ack_pop;
     logic [BanksPerSlice-1:0] ack_empty;
@@ -78,8 +66,6 @@ module hyd_slice_rsp
     logic ack_turn_q;
 
     // Read queues
-    // Each queue's oldest line sits in a head register in front of a store one
-    // entry shorter, so the beat output and the age order start at flops.
     for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_bank_push
       assign push[bank] = bank_rd_push_i[bank] && (bank_rd_port_i[bank] == PortIdWidth'(port));
       assign push_line[bank] = bank_rd_line_i[bank];
@@ -88,165 +74,92 @@ module hyd_slice_rsp
     assign push[MshrSource] = mshr_rd_push_i && (mshr_rd_port_i == PortIdWidth'(port));
     assign push_line[MshrSource] = mshr_rd_line_i;
 
-    for (genvar queue = 0; queue < NumSources; queue++) begin : gen_store
-      localparam int unsigned StoreDepth = ((queue == MshrSource) ? MshrRspDepth : RspDepth) - 1;
-      localparam int unsigned PtrWidth = (StoreDepth > 1) ? $clog2(StoreDepth) : 1;
-      localparam int unsigned CountWidth = $clog2(StoreDepth + 1);
-      localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(StoreDepth - 1);
+    // Each queue's first line sits in a head register so that the line offered to
+    // the return leaves from flops. A push into an empty queue goes straight to the
+    // head, which keeps the idle hit at one cycle here.
+    for (genvar queue = 0; queue < NumSources; queue++) begin : gen_queue
+      localparam int unsigned Depth = (queue == MshrSource) ? MshrRspDepth : RspDepth;
 
-      hyd_rsp_line_t store_q[StoreDepth];
-      logic [PtrWidth-1:0] read_ptr_q;
-      logic [PtrWidth-1:0] write_ptr_q;
-      logic [CountWidth-1:0] count_q;
+      if (Depth > 1) begin : gen_store
+        hyd_fifo #(
+            .Depth(Depth - 1),
+            .T    (hyd_rsp_line_t)
+        ) u_store (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .push_i (store_push[queue]),
+            .data_i (push_line[queue]),
+            .full_o (),
+            .pop_i  (store_pop[queue]),
+            .data_o (store_head[queue]),
+            .empty_o(store_empty[queue]),
+            .count_o()
+        );
+      end else begin : gen_no_store
+        assign store_empty[queue] = 1'b1;
+        assign store_head[queue]  = '0;
+      end
 
-      assign store_empty[queue] = count_q == '0;
-      assign store_head[queue]  = store_q[read_ptr_q];
+      assign head_load[queue]  = !head_valid_q[queue] || pop[queue];
+      assign store_pop[queue]  = head_load[queue] && !store_empty[queue];
+      assign store_push[queue] = push[queue] && !(head_load[queue] && store_empty[queue]);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          read_ptr_q <= '0;
-          write_ptr_q <= '0;
-          count_q <= '0;
-        end else begin
-          if (store_push[queue]) begin
-            write_ptr_q <= (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
-          end
-          if (store_pop[queue]) begin
-            read_ptr_q <= (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
-          end
-          if (store_push[queue] && !store_pop[queue]) begin
-            count_q <= count_q + 1'b1;
-          end else if (!store_push[queue] && store_pop[queue]) begin
-            count_q <= count_q - 1'b1;
-          end
+          head_valid_q[queue] <= 1'b0;
+        end else if (head_load[queue]) begin
+          head_valid_q[queue] <= push[queue] || !store_empty[queue];
         end
       end
 
       always_ff @(posedge clk_i) begin
-        if (store_push[queue]) begin
-          store_q[write_ptr_q] <= push_line[queue];
-        end
-      end
-
-`ifndef SYNTHESIS
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          store_push[queue] && (count_q == CountWidth'(StoreDepth)) |-> store_pop[queue])
-      else $error("hyd_slice_rsp: read queue overflow");
-`endif
-    end
-
-    // Head registers
-    // A push goes straight to the head while the head is free or leaving with
-    // nothing stored behind it.
-    always_comb begin
-      for (int unsigned queue = 0; queue < NumSources; queue++) begin
-        load_line[queue] = store_empty[queue] ? push_line[queue] : store_head[queue];
-        stay_age[queue] = head_valid_q[queue] ? head_q[queue].age : load_line[queue].age;
-        head_load[queue] = !head_valid_q[queue] || pop[queue];
-        store_pop[queue] = pop[queue] && !store_empty[queue];
-        store_push[queue] = push[queue] && !(head_load[queue] && store_empty[queue]);
-        head_next[queue] = head_load[queue] ? load_line[queue] : head_q[queue];
-        valid_next[queue] = head_load[queue] ? (!store_empty[queue] || push[queue]) :
-            head_valid_q[queue];
-      end
-    end
-
-    // Age order of the next heads, registered beside them. Equal stamps come
-    // from one burst and go by queue index. At most one queue pops, and the
-    // pop only picks among orders worked out without it, because it follows
-    // RREADY late in the cycle.
-    always_comb begin
-      for (int unsigned queue = 0; queue < NumSources; queue++) begin
-        for (int unsigned other = 0; other < NumSources; other++) begin
-          automatic logic stay_order;
-          automatic logic queue_pops_order;
-          automatic logic other_pops_order;
-          stay_order = goes_first(stay_age[queue], stay_age[other], queue < other);
-          queue_pops_order = goes_first(load_line[queue].age, stay_age[other], queue < other);
-          other_pops_order = goes_first(stay_age[queue], load_line[other].age, queue < other);
-          before_next[queue][other] = (queue != other) && (pop[queue] ? queue_pops_order :
-              (pop[other] ? other_pops_order : stay_order));
+        if (head_load[queue] && (push[queue] || !store_empty[queue])) begin
+          head_q[queue] <= store_empty[queue] ? push_line[queue] : store_head[queue];
         end
       end
     end
+
+    // Round robin over the heads
+    // The turn is taken when a line is first offered. A line the return does not
+    // take is held, and its queue leaves the rotation until it goes.
+    assign choose  = !held_q && (|head_valid_q);
+    assign request = held_q ? (head_valid_q & ~(NumSources'(1) << held_source_q)) : head_valid_q;
+
+    hyd_rr_arb #(
+        .N       (NumSources),
+        .AgeLimit(AgeLimit)
+    ) u_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (request),
+        .urgent_i     ('0),
+        .advance_i    (choose),
+        .grant_o      (),
+        .grant_idx_o  (grant_idx),
+        .grant_valid_o()
+    );
+
+    assign source = held_q ? held_source_q : grant_idx;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        head_valid_q <= '0;
-        before_q <= '0;
+        held_q <= 1'b0;
+        held_source_q <= '0;
       end else begin
-        head_valid_q <= valid_next;
-        before_q <= before_next;
+        held_q <= rd_valid_o[port] && !rd_ready_i[port];
+        held_source_q <= source;
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      for (int unsigned queue = 0; queue < NumSources; queue++) begin
-        if (head_load[queue]) begin
-          head_q[queue] <= head_next[queue];
-        end
-      end
-    end
-
-    assign empty = ~head_valid_q;
-    assign head  = head_q;
-
-    // Oldest head first
-    always_comb begin
-      for (int unsigned candidate = 0; candidate < NumSources; candidate++) begin
-        oldest[candidate] = !empty[candidate];
-        for (int unsigned other = 0; other < NumSources; other++) begin
-          if (!empty[other] && before_q[other][candidate]) begin
-            oldest[candidate] = 1'b0;
-          end
-        end
-      end
-      // Stamps more than half the count range apart have no order, so without
-      // an oldest head the lowest-numbered queue goes
-      pick = '0;
-      for (int candidate = NumSources - 1; candidate >= 0; candidate--) begin
-        if ((|oldest) ? oldest[candidate] : !empty[candidate]) begin
-          pick = SourceBits'(candidate);
-        end
-      end
-    end
-
-    assign any_ready = !(&empty);
-    assign source = (busy_q || hold_q) ? source_q : pick;
+    // Line offered to the return
+    assign rd_valid_o[port] = |head_valid_q;
 
     always_comb begin
-      rd_valid_o[port] = busy_q || any_ready;
-      rd_beat_o[port].tag = head[source].tag;
-      rd_beat_o[port].age = head[source].age;
-      rd_beat_o[port].err = head[source].err;
-      rd_beat_o[port].beat = busy_q ? !head[source].crit_beat : head[source].crit_beat;
-      rd_beat_o[port].last = busy_q;
-      rd_beat_o[port].data = rd_beat_o[port].beat ? head[source].data[DataWidth+:DataWidth] :
-          head[source].data[0+:DataWidth];
+      rd_line_o[port].tag = head_q[source].tag;
+      rd_line_o[port].err = {BeatsPerLine{head_q[source].err}};
+      rd_line_o[port].data = head_q[source].data;
       pop = '0;
-      if (busy_q && rd_ready_i[port]) begin
-        pop[source] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        busy_q   <= 1'b0;
-        hold_q   <= 1'b0;
-        source_q <= '0;
-      end else if (busy_q) begin
-        if (rd_ready_i[port]) begin
-          busy_q <= 1'b0;
-        end
-      end else if (rd_valid_o[port]) begin
-        source_q <= source;
-        if (rd_ready_i[port]) begin
-          busy_q <= 1'b1;
-          hold_q <= 1'b0;
-        end else begin
-          hold_q <= 1'b1;
-        end
-      end
+      pop[source] = rd_valid_o[port] && rd_ready_i[port];
     end
 
     // Write acknowledges, banks taking turns
@@ -295,41 +208,7 @@ module hyd_slice_rsp
       assign bank_ack_pop_o[bank][port] = ack_pop[bank];
     end
     assign mshr_rd_pop_o[port] = pop[MshrSource];
-    assign port_idle[port] = (&empty) && (&ack_empty) && !busy_q;
-
-`ifndef SYNTHESIS
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rd_valid_o[port] && !rd_ready_i[port] |=> rd_valid_o[port] && $stable(
-        rd_beat_o[port]
-    ))
-    else $error("hyd_slice_rsp: read beat changed before its handshake");
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rd_valid_o[port] && rd_ready_i[port] && !rd_beat_o[port].last |=> rd_valid_o[port] &&
-        rd_beat_o[port].last)
-    else $error("hyd_slice_rsp: second beat of a line not back to back");
-    for (genvar other = 0; other < NumSources; other++) begin : gen_order_check
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !busy_q && !hold_q && any_ready && !empty[other] |-> !age_older(
-          head[other].age, head[pick].age
-      ))
-      else $error("hyd_slice_rsp: a younger line left before an older one");
-    end
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o[port] |-> !empty[source])
-    else $error("hyd_slice_rsp: read beat offered from an empty queue");
-    for (genvar queue = 0; queue < NumSources; queue++) begin : gen_head_check
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !store_empty[queue] |-> head_valid_q[queue])
-      else $error("hyd_slice_rsp: lines stored behind an empty head");
-      for (genvar other = 0; other < NumSources; other++) begin : gen_pair
-        if (queue != other) begin : gen_order
-          assert property (@(posedge clk_i) disable iff (!rst_ni)
-              head_valid_q[queue] && head_valid_q[other] |-> before_q[queue][other] == goes_first(
-              head_q[queue].age, head_q[other].age, queue < other
-          ))
-          else $error("hyd_slice_rsp: registered age order differs from the heads");
-        end
-      end
-    end
-`endif
+    assign port_idle[port] = !(|head_valid_q) && (&ack_empty);
   end
 
   assign idle_o = &port_idle;
@@ -339,8 +218,103 @@ module hyd_slice_rsp
   endclocking
   default disable iff (!rst_ni);
 
-  assert property (NumSources <= (1 << SourceBits))
-  else $error("hyd_slice_rsp: source index too narrow");
+  localparam int unsigned WaitWidth = $clog2(AgeLimit + 1);
+  localparam int unsigned MaxPassed = AgeLimit + NumSources - 1;
+  localparam int unsigned PassWidth = $clog2(MaxPassed + 2);
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_port_check
+    logic [NumSources-1:0] request;
+    logic [NumSources-1:0] head_valid;
+    logic choose;
+    source_t source;
+
+    assign request = gen_port[port].request;
+    assign head_valid = gen_port[port].head_valid_q;
+    assign choose = gen_port[port].choose;
+    assign source = gen_port[port].source;
+
+    // Expected service order: the rotation from one past the last line chosen,
+    // unless a head has waited AgeLimit cycles, and then the lowest such queue
+    source_t last_q;
+    logic [NumSources-1:0][WaitWidth-1:0] waited_q;
+    logic [NumSources-1:0][PassWidth-1:0] passed_q;
+    source_t expected;
+
+    always_comb begin
+      expected = '0;
+      for (int step = NumSources; step >= 1; step--) begin
+        if (request[(int'(last_q)+step)%NumSources]) begin
+          expected = source_t'((int'(last_q) + step) % NumSources);
+        end
+      end
+      for (int queue = NumSources - 1; queue >= 0; queue--) begin
+        if (request[queue] && (waited_q[queue] == WaitWidth'(AgeLimit))) begin
+          expected = source_t'(queue);
+        end
+      end
+    end
+
+    // Cycles each head has waited in the rotation, and lines of other queues
+    // chosen meanwhile
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_q   <= source_t'(NumSources - 1);
+        waited_q <= '0;
+        passed_q <= '0;
+      end else begin
+        if (choose) begin
+          last_q <= source;
+        end
+        for (int unsigned queue = 0; queue < NumSources; queue++) begin
+          if (!request[queue] || (choose && (source == source_t'(queue)))) begin
+            waited_q[queue] <= '0;
+            passed_q[queue] <= '0;
+          end else begin
+            if (waited_q[queue] != WaitWidth'(AgeLimit)) begin
+              waited_q[queue] <= waited_q[queue] + 1'b1;
+            end
+            if (choose && (passed_q[queue] <= PassWidth'(MaxPassed))) begin
+              passed_q[queue] <= passed_q[queue] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // Handshake and one line per cycle
+    assert property (rd_valid_o[port] && !rd_ready_i[port] |=> rd_valid_o[port] && $stable(
+        rd_line_o[port]
+    ))
+    else $error("hyd_slice_rsp: port %0d line changed before its handshake", port);
+    assert property ($onehot0(
+        gen_port[port].pop
+    ) && ((gen_port[port].pop != '0) == (rd_valid_o[port] && rd_ready_i[port])))
+    else $error("hyd_slice_rsp: port %0d popped other than one line per handshake", port);
+    assert property (rd_valid_o[port] |-> head_valid[source])
+    else $error("hyd_slice_rsp: port %0d offered a line from an empty queue", port);
+
+    // Round robin and the wait limit
+    assert property (choose |-> source == expected)
+    else $error("hyd_slice_rsp: port %0d chose queue %0d out of turn", port, source);
+
+    for (genvar queue = 0; queue < NumSources; queue++) begin : gen_queue_check
+      assert property (passed_q[queue] <= PassWidth'(MaxPassed))
+      else $error("hyd_slice_rsp: port %0d queue %0d passed over too often", port, queue);
+
+      // Nothing lost in a queue
+      assert property (!gen_port[port].store_empty[queue] |-> head_valid[queue])
+      else $error("hyd_slice_rsp: port %0d lines stored behind an empty head", port);
+      assert property (head_valid[queue] && !gen_port[port].pop[queue] |=> head_valid[queue] &&
+                       $stable(
+          gen_port[port].head_q[queue]
+      ))
+      else $error("hyd_slice_rsp: port %0d queue %0d head changed before it left", port, queue);
+      if (((queue == MshrSource) ? MshrRspDepth : RspDepth) == 1) begin : gen_overflow_check
+        assert property (!gen_port[port].store_push[queue])
+        else $error("hyd_slice_rsp: port %0d queue %0d overflow", port, queue);
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -37,7 +37,7 @@ module hyd_slice_tb;
       .req_i(tb_if.req[NumPorts-1:0]),
       .credit_o(tb_if.credit[NumPorts-1:0]),
       .rd_valid_o(tb_if.rd_valid[NumPorts-1:0]),
-      .rd_beat_o(tb_if.rd_beat[NumPorts-1:0]),
+      .rd_line_o(tb_if.rd_line[NumPorts-1:0]),
       .rd_ready_i(tb_if.rd_ready[NumPorts-1:0]),
       .ack_valid_o(tb_if.ack_valid[NumPorts-1:0]),
       .ack_o(tb_if.ack[NumPorts-1:0]),

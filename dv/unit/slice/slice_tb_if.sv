@@ -10,7 +10,7 @@ interface hyd_slice_tb_if (
   hyd_line_req_t [MaxReqPorts-1:0] req;
   logic [MaxReqPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit;
   logic [MaxReqPorts-1:0] rd_valid;
-  hyd_rd_beat_t [MaxReqPorts-1:0] rd_beat;
+  hyd_rd_line_t [MaxReqPorts-1:0] rd_line;
   logic [MaxReqPorts-1:0] rd_ready;
   logic [MaxReqPorts-1:0] ack_valid;
   hyd_wr_ack_t [MaxReqPorts-1:0] ack;

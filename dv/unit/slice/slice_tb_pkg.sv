@@ -321,7 +321,6 @@ package hyd_slice_tb_pkg;
     bit got_err;
     bit done;
     int tag_value;
-    logic [AgeWidth-1:0] age_value;
     write_rec rec_ack;
     int part;
     bit stash;
@@ -339,7 +338,7 @@ package hyd_slice_tb_pkg;
     endfunction
   endclass
 
-  // Requester port: sends line requests with credits, collects beats and acks
+  // Requester port: sends line requests with credits, collects read lines and acks
   class port_agent;
     int port;
     virtual hyd_slice_tb_if vif;
@@ -356,9 +355,9 @@ package hyd_slice_tb_pkg;
     int errors;
     int reads_done;
     int writes_done;
-    line_op beat_op;
-    bit beat_first;
-    longint beat_cycle;
+    longint line_cycle;
+    bit offered;
+    hyd_rd_line_t offered_line;
     longint last_progress;
 
     function new(int port, virtual hyd_slice_tb_if vif, flat_model model, int depth,
@@ -378,7 +377,7 @@ package hyd_slice_tb_pkg;
       errors = 0;
       reads_done = 0;
       writes_done = 0;
-      beat_first = 0;
+      offered = 0;
       last_progress = 0;
     endfunction
 
@@ -401,11 +400,11 @@ package hyd_slice_tb_pkg;
              ));
       end
       if (op.check_data && !op.got_err && !model.check_read(
-              op.line, port, op.send_cycle, beat_cycle, op.got, msg
+              op.line, port, op.send_cycle, line_cycle, op.got, msg
           )) begin
-        fail($sformatf("read data (sent %0d, done %0d): %s", op.send_cycle, beat_cycle, msg));
+        fail($sformatf("read data (sent %0d, done %0d): %s", op.send_cycle, line_cycle, msg));
       end
-      op.done_cycle = beat_cycle;
+      op.done_cycle = line_cycle;
     endfunction
 
     task step(longint cycle);
@@ -433,42 +432,33 @@ package hyd_slice_tb_pkg;
         end
       end
 
-      // Read beats: the requested beat first, the other in the next cycle
-      vif.rd_ready[port] = beat_first ? 1'b1 : ($urandom_range(99) < ready_pct);
+      // Read lines, both beats at once. A line not taken stays offered unchanged.
+      if (offered && (!vif.rd_valid[port] || (vif.rd_line[port] !== offered_line))) begin
+        fail("read line withdrawn or changed before it was taken");
+      end
+      vif.rd_ready[port] = ($urandom_range(99) < ready_pct);
+      offered = vif.rd_valid[port] && !vif.rd_ready[port];
+      offered_line = vif.rd_line[port];
       if (vif.rd_valid[port] && vif.rd_ready[port]) begin
-        hyd_rd_beat_t beat;
-        beat = vif.rd_beat[port];
-        if (!beat_first) begin
-          int tag;
-          tag = int'(beat.tag);
-          if (!outstanding.exists(tag) || outstanding[tag].write) begin
-            fail($sformatf("read beat for tag %0d not an outstanding read", tag));
-          end else begin
-            beat_op = outstanding[tag];
-            if (beat.beat != beat_op.crit_beat) fail("first beat is not the requested one");
-            if (beat.age != beat_op.age_value) fail("read beat carries another request's age");
-            if (beat.last) fail("first beat marked last");
-            beat_op.got[beat.beat*DataWidth+:DataWidth] = beat.data;
-            beat_op.got_err = beat.err;
-            beat_first = 1;
-            beat_cycle = cycle;
-          end
+        hyd_rd_line_t rd_line;
+        int tag;
+        rd_line = vif.rd_line[port];
+        tag = int'(rd_line.tag);
+        if (!outstanding.exists(tag) || outstanding[tag].write) begin
+          fail($sformatf("read line for tag %0d not an outstanding read", tag));
         end else begin
-          if (int'(beat.tag) != int'(beat_op.tag_value)) fail("second beat of another line");
-          if (beat.beat == beat_op.crit_beat) fail("same beat twice");
-          if (!beat.last) fail("second beat not marked last");
-          if (beat.err != beat_op.got_err) fail("err differs between the two beats");
-          if (cycle != beat_cycle + 1) fail("beats of a line not back to back");
-          beat_op.got[beat.beat*DataWidth+:DataWidth] = beat.data;
-          beat_first = 0;
-          outstanding.delete(beat_op.tag_value);
+          line_op op;
+          op = outstanding[tag];
+          if (rd_line.err != {BeatsPerLine{rd_line.err[0]}})
+            fail("beats of one line differ in err");
+          op.got = rd_line.data;
+          op.got_err = rd_line.err[0];
+          line_cycle = cycle;
+          outstanding.delete(tag);
           reads_out--;
-          finish_read(beat_op, cycle);
+          finish_read(op, cycle);
           last_progress = cycle;
         end
-      end else if (beat_first) begin
-        fail("second beat missing");
-        beat_first = 0;
       end
 
       // Send the next request when its bank has a credit and a tag is free. Reads
@@ -495,7 +485,6 @@ package hyd_slice_tb_pkg;
           req.port = PortIdWidth'(port);
           req.tag = RobIdxWidth'(tag);
           req.age = AgeWidth'(cycle);
-          op.age_value = AgeWidth'(cycle);
           if (!op.write) reads_out++;
           req.crit_beat = op.crit_beat;
           req.part = PartIdWidth'(op.part);
