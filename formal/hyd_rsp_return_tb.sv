@@ -1,4 +1,4 @@
-// Random two-beat lines and acknowledges through the response return properties
+// Random whole lines and acknowledges through the response return properties
 module hyd_rsp_return_tb;
   import hyd_pkg::*;
 
@@ -11,11 +11,10 @@ module hyd_rsp_return_tb;
   logic clk;
   logic rst_n;
   logic [NumSlices-1:0][NumPorts-1:0] rd_valid;
-  hyd_rd_beat_t [NumSlices-1:0][NumPorts-1:0] rd_beat;
+  hyd_rd_line_t [NumSlices-1:0][NumPorts-1:0] rd_line;
   logic [NumSlices-1:0][NumPorts-1:0] rd_ready;
   logic [NumSlices-1:0][NumPorts-1:0] ack_valid;
   hyd_wr_ack_t [NumSlices-1:0][NumPorts-1:0] ack;
-  logic [NumSlices-1:0][NumPorts-1:0] second_due;
 
   hyd_rsp_return_prop #(
       .NumReqPorts(NumPorts)
@@ -23,11 +22,10 @@ module hyd_rsp_return_tb;
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .slice_rd_valid_i (rd_valid),
-      .slice_rd_beat_i  (rd_beat),
+      .slice_rd_line_i  (rd_line),
       .slice_ack_valid_i(ack_valid),
       .slice_ack_i      (ack),
-      .slice_rd_ready_o (rd_ready),
-      .second_due_o     (second_due)
+      .slice_rd_ready_o (rd_ready)
   );
 
   initial begin
@@ -41,38 +39,25 @@ module hyd_rsp_return_tb;
     taken_q <= rd_valid & rd_ready;
   end
 
-  function automatic hyd_rd_beat_t first_beat();
-    hyd_rd_beat_t beat;
-    beat.tag  = RobIdxWidth'($urandom);
-    beat.age  = u_prop.now_q - AgeWidth'($urandom % 64);
-    beat.beat = 1'($urandom);
-    beat.last = 1'b0;
-    beat.err  = 1'($urandom);
-    for (int word = 0; word < DataWidth / 32; word++) begin
-      beat.data[word*32+:32] = $urandom;
+  function automatic hyd_rd_line_t random_line();
+    hyd_rd_line_t line;
+    line.tag = RobIdxWidth'($urandom);
+    line.err = BeatsPerLine'($urandom);
+    for (int word = 0; word < LineDataWidth / 32; word++) begin
+      line.data[word*32+:32] = $urandom;
     end
-    return beat;
+    return line;
   endfunction
 
-  // One cycle of slice behaviour: a due second beat, a held beat, or maybe a new line
+  // One cycle of slice behaviour: a line not taken stays, otherwise maybe a new one
   int unsigned lines;
 
   task automatic drive_cycle(int unsigned offer_percent);
-    hyd_rd_beat_t beat;
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        if (second_due[slice][port]) begin
-          beat = rd_beat[slice][port];
-          beat.beat = !beat.beat;
-          beat.last = 1'b1;
-          for (int word = 0; word < DataWidth / 32; word++) begin
-            beat.data[word*32+:32] = $urandom;
-          end
-          rd_valid[slice][port] = 1'b1;
-          rd_beat[slice][port]  = beat;
-        end else if (!rd_valid[slice][port] || taken_q[slice][port]) begin
+        if (!rd_valid[slice][port] || taken_q[slice][port]) begin
           rd_valid[slice][port] = ($urandom % 100) < offer_percent;
-          rd_beat[slice][port]  = first_beat();
+          rd_line[slice][port]  = random_line();
           lines += rd_valid[slice][port];
         end
         ack_valid[slice][port] = ($urandom % 100) < offer_percent;
@@ -86,7 +71,7 @@ module hyd_rsp_return_tb;
   initial begin
     rst_n = 1'b0;
     rd_valid = '0;
-    rd_beat = '0;
+    rd_line = '0;
     ack_valid = '0;
     ack = '0;
     lines = 0;
@@ -102,7 +87,7 @@ module hyd_rsp_return_tb;
     end
 
     // Drain the lines already offered
-    repeat (4 * NumSlices) drive_cycle(0);
+    repeat (2 * NumSlices) drive_cycle(0);
     if (rd_valid != '0) begin
       $error("lines still offered after the drain");
     end

@@ -1,22 +1,21 @@
 // Response return from the slices to the requester ports
 //
-// Each port takes one read beat per cycle. Among the slices that offer a line
-// to the port, the one whose line is oldest (stamped at the port's AR
-// handshake) goes first, and it keeps the grant for the beat marked last, so
-// both beats of a line leave back to back. Beats and write acknowledges reach
-// the ports through one register, and the ports never push back.
+// Each port takes one whole read line per cycle. The slices that offer a line to
+// the port take turns round robin, and a line that has waited WaitLimit cycles
+// goes first. Lines and write acknowledges reach the ports through one register,
+// and the ports never push back.
 module hyd_rsp_return #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0] slice_rd_valid_i,
-    input hyd_pkg::hyd_rd_beat_t [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0] slice_rd_beat_i,
+    input hyd_pkg::hyd_rd_line_t [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0] slice_rd_line_i,
     output logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0] slice_rd_ready_o,
     input logic [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0] slice_ack_valid_i,
     input hyd_pkg::hyd_wr_ack_t [Cfg.NumSlices-1:0][Cfg.NumReqPorts-1:0] slice_ack_i,
     output logic [Cfg.NumReqPorts-1:0] port_rd_valid_o,
-    output hyd_pkg::hyd_rd_beat_t [Cfg.NumReqPorts-1:0] port_rd_beat_o,
+    output hyd_pkg::hyd_rd_line_t [Cfg.NumReqPorts-1:0] port_rd_line_o,
     output logic [Cfg.NumReqPorts-1:0][Cfg.NumSlices-1:0] port_ack_valid_o,
     output hyd_pkg::hyd_wr_ack_t [Cfg.NumReqPorts-1:0][Cfg.NumSlices-1:0] port_ack_o,
     output logic idle_o
@@ -26,86 +25,45 @@ module hyd_rsp_return #(
 
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned NumSlices = Cfg.NumSlices;
+  localparam int unsigned SliceBits = (NumSlices > 1) ? $clog2(NumSlices) : 1;
 
-  // At most RobEntries - 1 lines of a port can be older than a waiting line, so
-  // with real stamps no line waits this long. A line that does goes first, which
-  // keeps the return starvation-free for any stamps it is given.
-  localparam int unsigned WaitLimit = 2 * Cfg.RobEntries;
-  localparam int unsigned WaitWidth = $clog2(WaitLimit + 1);
+  // Because the ports never push back, the rotation alone takes every offered line
+  // within NumSlices - 1 cycles and the limit is never reached here. It stays as
+  // the backstop that every stage of the response path has.
+  localparam int unsigned WaitLimit = NumSlices;
 
   logic [NumPorts-1:0][NumSlices-1:0] request;
-  logic [NumPorts-1:0][NumSlices-1:0] urgent;
-  logic [NumPorts-1:0][NumSlices-1:0] oldest;
-  logic [NumPorts-1:0][NumSlices-1:0] first_urgent;
-  logic [NumPorts-1:0][NumSlices-1:0] first_oldest;
-  logic [NumPorts-1:0][NumSlices-1:0] pick;
   logic [NumPorts-1:0][NumSlices-1:0] grant;
+  logic [NumPorts-1:0][SliceBits-1:0] grant_idx;
   logic [NumPorts-1:0] accepted;
-  hyd_rd_beat_t [NumPorts-1:0] selected_beat;
+  hyd_rd_line_t [NumPorts-1:0] selected_line;
 
-  logic [NumPorts-1:0] locked_q;
-  logic [NumPorts-1:0][NumSlices-1:0] locked_slice_q;
-  logic [NumPorts-1:0][NumSlices-1:0][WaitWidth-1:0] wait_q;
   logic [NumPorts-1:0] rd_valid_q;
-  hyd_rd_beat_t [NumPorts-1:0] rd_beat_q;
+  hyd_rd_line_t [NumPorts-1:0] rd_line_q;
   logic [NumPorts-1:0][NumSlices-1:0] ack_valid_q;
   hyd_wr_ack_t [NumPorts-1:0][NumSlices-1:0] ack_q;
 
+  // Round robin per port
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
     for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_request
       assign request[port][slice] = slice_rd_valid_i[slice][port];
-      assign urgent[port][slice]  = request[port][slice] && (wait_q[port][slice] == WaitWidth'(WaitLimit));
     end
 
-    // Oldest offered line; equal stamps come from one burst and go by slice index
-    always_comb begin
-      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-        oldest[port][slice] = request[port][slice];
-        for (int unsigned other = 0; other < NumSlices; other++) begin
-          if (other != slice && request[port][other]) begin
-            if (age_older(
-                    slice_rd_beat_i[other][port].age, slice_rd_beat_i[slice][port].age
-                ) || ((slice_rd_beat_i[other][port].age == slice_rd_beat_i[slice][port].age) &&
-                      (other < slice))) begin
-              oldest[port][slice] = 1'b0;
-            end
-          end
-        end
-      end
-    end
+    hyd_rr_arb #(
+        .N       (NumSlices),
+        .AgeLimit(WaitLimit)
+    ) u_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (request[port]),
+        .urgent_i     ('0),
+        .advance_i    (1'b1),
+        .grant_o      (grant[port]),
+        .grant_idx_o  (grant_idx[port]),
+        .grant_valid_o(accepted[port])
+    );
 
-    // Lowest-numbered line past the wait limit, and lowest-numbered oldest line.
-    // Stamps more than half the count range apart have no order, so without an
-    // oldest line the lowest-numbered offer goes.
-    always_comb begin
-      first_urgent[port] = '0;
-      first_oldest[port] = '0;
-      for (int slice = NumSlices - 1; slice >= 0; slice--) begin
-        if (urgent[port][slice]) begin
-          first_urgent[port] = '0;
-          first_urgent[port][slice] = 1'b1;
-        end
-        if ((|oldest[port]) ? oldest[port][slice] : request[port][slice]) begin
-          first_oldest[port] = '0;
-          first_oldest[port][slice] = 1'b1;
-        end
-      end
-    end
-
-    assign pick[port] = (|urgent[port]) ? first_urgent[port] : first_oldest[port];
-
-    // A started line keeps its slice for the second beat
-    assign grant[port] = locked_q[port] ? locked_slice_q[port] : pick[port];
-    assign accepted[port] = |(grant[port] & request[port]);
-
-    always_comb begin
-      selected_beat[port] = '0;
-      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-        if (grant[port][slice]) begin
-          selected_beat[port] = slice_rd_beat_i[slice][port];
-        end
-      end
-    end
+    assign selected_line[port] = slice_rd_line_i[grant_idx[port]][port];
   end
 
   always_comb begin
@@ -116,30 +74,7 @@ module hyd_rsp_return #(
     end
   end
 
-  // Line lock and waiting times
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      locked_q <= '0;
-      locked_slice_q <= '0;
-      wait_q <= '0;
-    end else begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        if (accepted[port]) begin
-          locked_q[port] <= !selected_beat[port].last;
-          locked_slice_q[port] <= grant[port];
-        end
-        for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-          if (!request[port][slice] || grant[port][slice]) begin
-            wait_q[port][slice] <= '0;
-          end else if (!urgent[port][slice]) begin
-            wait_q[port][slice] <= wait_q[port][slice] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Beat register
+  // Line register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= '0;
@@ -151,13 +86,13 @@ module hyd_rsp_return #(
   always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (accepted[port]) begin
-        rd_beat_q[port] <= selected_beat[port];
+        rd_line_q[port] <= selected_line[port];
       end
     end
   end
 
   assign port_rd_valid_o = rd_valid_q;
-  assign port_rd_beat_o  = rd_beat_q;
+  assign port_rd_line_o  = rd_line_q;
 
   // Acknowledge lanes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,61 +119,70 @@ module hyd_rsp_return #(
 
   assign port_ack_valid_o = ack_valid_q;
   assign port_ack_o = ack_q;
-  assign idle_o = !(|rd_valid_q) && !(|locked_q) && !(|ack_valid_q);
+  assign idle_o = !(|rd_valid_q) && !(|ack_valid_q);
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
-  // Past the limit a line waits for at most the second beat of a started line
-  // and one line from every lower-numbered slice
-  localparam int unsigned MaxWait = WaitLimit + 2 * NumSlices;
+  localparam int unsigned MaxWait = NumSlices - 1;
   localparam int unsigned WaitCountWidth = $clog2(MaxWait + 2);
 
-  logic [NumPorts-1:0][NumSlices-1:0][WaitCountWidth-1:0] waited_q;
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_port_check
+    // Expected grant: the first offer in rotation order after the last slice served
+    logic [SliceBits-1:0] last_q;
+    logic [SliceBits-1:0] expected;
+    logic [NumSlices-1:0][WaitCountWidth-1:0] waited_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waited_q <= '0;
-    end else begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
+    always_comb begin
+      expected = '0;
+      for (int step = NumSlices; step >= 1; step--) begin
+        if (request[port][(int'(last_q)+step)%NumSlices]) begin
+          expected = SliceBits'((int'(last_q) + step) % NumSlices);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_q   <= SliceBits'(NumSlices - 1);
+        waited_q <= '0;
+      end else begin
+        if (accepted[port]) begin
+          last_q <= grant_idx[port];
+        end
         for (int unsigned slice = 0; slice < NumSlices; slice++) begin
           if (!request[port][slice] || grant[port][slice]) begin
-            waited_q[port][slice] <= '0;
-          end else if (waited_q[port][slice] <= WaitCountWidth'(MaxWait)) begin
-            waited_q[port][slice] <= waited_q[port][slice] + 1'b1;
+            waited_q[slice] <= '0;
+          end else if (waited_q[slice] <= WaitCountWidth'(MaxWait)) begin
+            waited_q[slice] <= waited_q[slice] + 1'b1;
           end
         end
       end
     end
-  end
 
-  for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
-    for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice_checks
-      assert property (waited_q[port][slice] <= WaitCountWidth'(MaxWait))
+    // One line per port and cycle, from a slice that offered one
+    assert property ($onehot0(grant[port]) && ((grant[port] & ~request[port]) == '0))
+    else $error("hyd_rsp_return: port %0d grant not one of the offers", port);
+    assert property (accepted[port] == (|request[port]))
+    else $error("hyd_rsp_return: port %0d left an offer untaken", port);
+
+    // Round robin and the wait bound
+    assert property (accepted[port] |-> grant_idx[port] == expected)
+    else $error("hyd_rsp_return: port %0d served slice %0d out of turn", port, grant_idx[port]);
+    for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice_check
+      assert property (waited_q[slice] <= WaitCountWidth'(MaxWait))
       else $error("hyd_rsp_return: slice %0d waited past the bound on port %0d", slice, port);
-
-      // A new line never passes an older offered one unless it is past the limit
-      for (genvar other = 0; other < NumSlices; other++) begin : gen_order_checks
-        if (other != slice) begin : gen_pair
-          assert property (!locked_q[port] && grant[port][slice] && !urgent[port][slice] &&
-                           request[port][other] |-> !age_older(
-              slice_rd_beat_i[other][port].age, slice_rd_beat_i[slice][port].age
-          ))
-          else $error("hyd_rsp_return: port %0d took a younger line from slice %0d", port, slice);
-        end
-      end
     end
-    assert property ($onehot0(grant[port]))
-    else $error("hyd_rsp_return: port %0d grant not one-hot", port);
-    assert property (locked_q[port] |-> accepted[port])
-    else $error("hyd_rsp_return: port %0d second beat not back to back", port);
-    assert property (locked_q[port] |-> selected_beat[port].last && selected_beat[port].beat !=
-                     rd_beat_q[port].beat && selected_beat[port].tag == rd_beat_q[port].tag)
-    else $error("hyd_rsp_return: port %0d second beat does not close the line", port);
-    assert property ((|request[port]) |-> accepted[port])
-    else $error("hyd_rsp_return: port %0d request without grant", port);
+
+    // The whole line reaches the port in the next cycle
+    assert property (accepted[port] |=> port_rd_valid_o[port] && port_rd_line_o[port] == $past(
+        selected_line[port]
+    ))
+    else $error("hyd_rsp_return: port %0d line lost or changed in the register", port);
+    assert property (!accepted[port] |=> !port_rd_valid_o[port])
+    else $error("hyd_rsp_return: port %0d sent a line no slice offered", port);
   end
 `endif
 

@@ -1,4 +1,4 @@
-// Crossbar and response-return testbench: random requests, credits, beats and acknowledges
+// Crossbar and response-return testbench: random requests, credits, read lines and acknowledges
 module xbar_tb;
 
   import hyd_pkg::*;
@@ -13,10 +13,8 @@ module xbar_tb;
   localparam int unsigned NumSlices = Cfg.NumSlices;
   localparam int unsigned PhaseCycles = 2000;
   localparam int unsigned NumPhases = 6;
-  // Oldest first, with any line that has waited WaitLimit cycles going first:
-  // past the limit a line waits for at most one line from every other slice
-  localparam int unsigned WaitLimit = 2 * Cfg.RobEntries;
-  localparam int unsigned MaxReturnWait = WaitLimit + 2 * NumSlices;
+  // Round robin, and the ports never push back
+  localparam int unsigned MaxReturnWait = NumSlices - 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,12 +28,12 @@ module xbar_tb;
   logic xbar_idle;
 
   logic [NumSlices-1:0][NumPorts-1:0] slice_rd_valid;
-  hyd_rd_beat_t [NumSlices-1:0][NumPorts-1:0] slice_rd_beat;
+  hyd_rd_line_t [NumSlices-1:0][NumPorts-1:0] slice_rd_line;
   logic [NumSlices-1:0][NumPorts-1:0] slice_rd_ready;
   logic [NumSlices-1:0][NumPorts-1:0] slice_ack_valid;
   hyd_wr_ack_t [NumSlices-1:0][NumPorts-1:0] slice_ack;
   logic [NumPorts-1:0] port_rd_valid;
-  hyd_rd_beat_t [NumPorts-1:0] port_rd_beat;
+  hyd_rd_line_t [NumPorts-1:0] port_rd_line;
   logic [NumPorts-1:0][NumSlices-1:0] port_ack_valid;
   hyd_wr_ack_t [NumPorts-1:0][NumSlices-1:0] port_ack;
   logic return_idle;
@@ -62,12 +60,12 @@ module xbar_tb;
       .clk_i(clk),
       .rst_ni(rst_n),
       .slice_rd_valid_i(slice_rd_valid),
-      .slice_rd_beat_i(slice_rd_beat),
+      .slice_rd_line_i(slice_rd_line),
       .slice_rd_ready_o(slice_rd_ready),
       .slice_ack_valid_i(slice_ack_valid),
       .slice_ack_i(slice_ack),
       .port_rd_valid_o(port_rd_valid),
-      .port_rd_beat_o(port_rd_beat),
+      .port_rd_line_o(port_rd_line),
       .port_ack_valid_o(port_ack_valid),
       .port_ack_o(port_ack),
       .idle_o(return_idle)
@@ -82,12 +80,11 @@ module xbar_tb;
   task automatic step(bit enable);
     logic [MaxSlices-1:0][MaxReqPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] credit;
     logic [MaxSlices-1:0][MaxReqPorts-1:0] valid;
-    hyd_rd_beat_t [MaxSlices-1:0][MaxReqPorts-1:0] beat;
+    hyd_rd_line_t [MaxSlices-1:0][MaxReqPorts-1:0] line;
     logic [MaxSlices-1:0][MaxReqPorts-1:0] ack_valid;
     hyd_wr_ack_t [MaxSlices-1:0][MaxReqPorts-1:0] ack;
     @(negedge clk);
     cycle++;
-    returns.now = cycle;
 
     // Ports send requests
     for (int p = 0; p < NumPorts; p++) begin
@@ -99,13 +96,13 @@ module xbar_tb;
     // Slices free buffer entries, offer read lines and acknowledges
     requests.free_entries(credit);
     returns.generate_traffic(enable);
-    returns.drive(valid, beat);
+    returns.drive(valid, line);
     returns.drive_acks(enable, ack_valid, ack);
     for (int s = 0; s < NumSlices; s++) begin
       for (int p = 0; p < NumPorts; p++) begin
         slice_credit[s][p] = credit[s][p];
         slice_rd_valid[s][p] = valid[s][p];
-        slice_rd_beat[s][p] = beat[s][p];
+        slice_rd_line[s][p] = line[s][p];
         slice_ack_valid[s][p] = ack_valid[s][p];
         slice_ack[s][p] = ack[s][p];
       end
@@ -127,8 +124,8 @@ module xbar_tb;
         end
         if (port_ack_valid[p][s]) returns.check_ack(p, s, port_ack[p][s]);
       end
-      if (port_rd_valid[p]) returns.check_beat(p, port_rd_beat[p]);
-      else returns.check_no_beat(p);
+      if (port_rd_valid[p]) returns.check_line(p, port_rd_line[p]);
+      else returns.check_no_line(p);
     end
 
     // Handshakes of this cycle
@@ -138,7 +135,7 @@ module xbar_tb;
       for (int s = 0; s < NumSlices; s++) begin
         for (int p = 0; p < NumPorts; p++) ready[s][p] = slice_rd_ready[s][p];
       end
-      returns.check_order(valid, beat, ready);
+      returns.check_order(valid, ready);
     end
     for (int p = 0; p < NumPorts; p++) begin
       if (port_req_valid[p]) requests.on_send(p, port_req[p], cycle);
@@ -157,12 +154,11 @@ module xbar_tb;
     void'($urandom(seed));
     requests = new(NumPorts, NumSlices, Cfg.ReqBufDepth);
     returns = new(NumPorts, NumSlices);
-    returns.wait_limit = WaitLimit;
     port_req_valid = '0;
     port_req = '0;
     slice_credit = '0;
     slice_rd_valid = '0;
-    slice_rd_beat = '0;
+    slice_rd_line = '0;
     slice_ack_valid = '0;
     slice_ack = '0;
     cycle = 0;
@@ -178,8 +174,7 @@ module xbar_tb;
       requests.accept_percent = $urandom_range(10, 100);
       returns.line_percent = $urandom_range(10, 60);
       returns.ack_percent = $urandom_range(10, 100);
-      // Last phase: one slice's lines always younger than the others' at full load
-      returns.starve_slice = (phase == NumPhases - 1) ? 0 : -1;
+      // Last phase: every slice offers a line to every port in every cycle
       if (phase == NumPhases - 1) returns.line_percent = 100;
       repeat (PhaseCycles) step(1'b1);
       settle = 0;
@@ -200,17 +195,17 @@ module xbar_tb;
     $display("MEASURE acknowledges %0d", returns.acks);
     $display("MEASURE max_return_wait %0d cycles", returns.max_wait);
     $display("MEASURE order_checks %0d", returns.order_checks);
-    $display("MEASURE wait_limit_starts %0d", returns.urgent_starts);
-    if (returns.urgent_starts == 0) begin
-      returns.fail("no line reached the wait limit");
-      failed++;
-    end
     if (returns.order_checks < 1000) begin
       returns.fail("too few lines started against others");
       failed++;
     end
-    if (returns.max_wait > MaxReturnWait) begin
-      returns.fail($sformatf("a slice waited %0d cycles for its port", returns.max_wait));
+    // The full-load phase reaches the bound, so a shorter worst wait is a fault too
+    if (returns.max_wait != MaxReturnWait) begin
+      returns.fail($sformatf(
+                   "worst wait of a slice for its port %0d cycles, expected %0d",
+                   returns.max_wait,
+                   MaxReturnWait
+                   ));
       failed++;
     end
     if (requests.received != requests.sent || requests.received < 1000 || returns.lines < 1000) begin

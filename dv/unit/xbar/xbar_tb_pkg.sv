@@ -13,16 +13,6 @@ package xbar_tb_pkg;
     int            cycle;
   } sent_req_t;
 
-  // One line of read data from a slice to a port
-  typedef struct {
-    logic [RobIdxWidth-1:0] tag;
-    logic [AgeWidth-1:0]    age;
-    bit                     first_beat;
-    logic [DataWidth-1:0]   data0;
-    logic [DataWidth-1:0]   data1;
-    bit                     err;
-  } rd_line_t;
-
   class checker_base;
     int errors;
     function void fail(string message);
@@ -146,26 +136,20 @@ package xbar_tb_pkg;
     endfunction
   endclass
 
-  // Return side: slices offer two-beat lines and acknowledges, ports check them
+  // Return side: slices offer whole lines and acknowledges, ports check them
   class return_model extends checker_base;
     int num_ports;
     int num_slices;
-    rd_line_t pending[int][$];
-    rd_line_t expected[int][$];
-    int beat_of[int];
+    hyd_rd_line_t pending[int][$];
+    hyd_rd_line_t expected[int][$];
     int wait_of[int];
+    int last_slice[int];
     int max_wait;
     logic [RobIdxWidth-1:0] next_tag[int];
     hyd_wr_ack_t ack_expected[int][$];
-    bit port_busy[int];
-    int port_last_slice[int];
     int lines;
     int acks;
     int order_checks;
-    int wait_limit;
-    int now;
-    int starve_slice = -1;
-    int urgent_starts;
     int line_percent = 30;
     int ack_percent = 30;
 
@@ -173,6 +157,7 @@ package xbar_tb_pkg;
       num_ports  = ports;
       num_slices = slices;
       max_wait   = 0;
+      for (int p = 0; p < ports; p++) last_slice[p] = slices - 1;
     endfunction
 
     function int key(int slice, int port);
@@ -188,132 +173,94 @@ package xbar_tb_pkg;
         if (!next_tag.exists(k)) next_tag[k] = '0;
         if (!pending.exists(k)) pending[k] = {};
         if (chance(line_percent) && pending[k].size() < 4) begin
-          rd_line_t line;
+          hyd_rd_line_t line;
           line.tag = next_tag[k];
           next_tag[k]++;
-          // Stamps of recent handshakes, so heads of one port arrive out of order
-          line.age = AgeWidth'(now - $urandom_range(0, 40));
-          // Every other slice always older than this one, to reach the wait limit
-          if (starve_slice >= 0) line.age = AgeWidth'((s == starve_slice) ? now : now - 1000);
-          line.first_beat = $urandom_range(0, 1);
-          for (int word = 0; word < DataWidth / 32; word++) begin
-            line.data0[word*32+:32] = $urandom;
-            line.data1[word*32+:32] = $urandom;
-          end
-          line.err = chance(5);
+          line.err = chance(5) ? '1 : '0;
+          for (int word = 0; word < LineDataWidth / 32; word++) line.data[word*32+:32] = $urandom;
           pending[k].push_back(line);
         end
       end
     endfunction
 
+    // Each slice offers its oldest line for a port until the port takes it
     function void drive(output logic [MaxSlices-1:0][MaxReqPorts-1:0] valid,
-                        output hyd_rd_beat_t [MaxSlices-1:0][MaxReqPorts-1:0] beat);
+                        output hyd_rd_line_t [MaxSlices-1:0][MaxReqPorts-1:0] line);
       valid = '0;
-      beat  = '0;
+      line  = '0;
       for (int s = 0; s < num_slices; s++)
       for (int p = 0; p < num_ports; p++) begin
         int k;
         k = key(s, p);
         if (pending.exists(k) && pending[k].size() > 0) begin
-          rd_line_t line;
-          bit second;
-          line = pending[k][0];
-          if (!beat_of.exists(k)) beat_of[k] = 0;
-          second = (beat_of[k] == 1);
           valid[s][p] = 1'b1;
-          beat[s][p].tag = line.tag;
-          beat[s][p].age = line.age;
-          beat[s][p].beat = second ? !line.first_beat : line.first_beat;
-          beat[s][p].last = second;
-          beat[s][p].err = line.err;
-          beat[s][p].data = (beat[s][p].beat == 0) ? line.data0 : line.data1;
+          line[s][p]  = pending[k][0];
         end
       end
     endfunction
 
-    // A port starts the oldest offered line, unless a line has waited past the limit
+    // A port takes exactly one offered line, from the first offering slice after
+    // the one it served last
     function void check_order(logic [MaxSlices-1:0][MaxReqPorts-1:0] valid,
-                              hyd_rd_beat_t [MaxSlices-1:0][MaxReqPorts-1:0] beat,
                               logic [MaxSlices-1:0][MaxReqPorts-1:0] ready);
-      for (int p = 0; p < num_ports; p++)
-      for (int s = 0; s < num_slices; s++) begin
-        int k;
-        k = key(s, p);
-        if (!valid[s][p] || !ready[s][p] || beat[s][p].last) continue;
-        if (wait_of.exists(k) && wait_of[k] >= wait_limit) begin
-          urgent_starts++;
-          continue;
+      for (int p = 0; p < num_ports; p++) begin
+        int offers;
+        int turn;
+        offers = 0;
+        turn   = -1;
+        for (int step = 1; step <= num_slices; step++) begin
+          int s;
+          s = (last_slice[p] + step) % num_slices;
+          if (valid[s][p]) begin
+            offers++;
+            if (turn < 0) turn = s;
+          end
         end
-        order_checks++;
-        for (int other = 0; other < num_slices; other++)
-        if (other != s && valid[other][p] && age_older(beat[other][p].age, beat[s][p].age))
-          fail($sformatf(
-               "port %0d took line of age %0d from slice %0d before age %0d from slice %0d",
-               p,
-               beat[s][p].age,
-               s,
-               beat[other][p].age,
-               other
-               ));
+        for (int s = 0; s < num_slices; s++) begin
+          if (ready[s][p] != (s == turn)) begin
+            fail($sformatf("port %0d: slice %0d ready %0d, slice %0d had the turn", p, s, ready[s][p],
+                           turn));
+          end
+        end
+        if (offers > 1) order_checks++;
+        if (turn >= 0) last_slice[p] = turn;
       end
     endfunction
 
     function void on_ready(int slice, int port, bit ready, bit valid);
       int k;
       k = key(slice, port);
+      if (!wait_of.exists(k)) wait_of[k] = 0;
       if (!valid) return;
       if (!ready) begin
-        if (beat_of[k] == 1)
-          fail($sformatf("slice %0d port %0d: second beat not taken", slice, port));
-        if (!wait_of.exists(k)) wait_of[k] = 0;
         wait_of[k]++;
         if (wait_of[k] > max_wait) max_wait = wait_of[k];
         return;
       end
       wait_of[k] = 0;
-      if (beat_of[k] == 0) begin
-        beat_of[k] = 1;
-        expected[port].push_back(pending[k][0]);
-      end else begin
-        beat_of[k] = 0;
-        void'(pending[k].pop_front());
-      end
+      expected[port].push_back(pending[k].pop_front());
     endfunction
 
-    // Port side, one cycle after the slice handed the beat over
-    function void check_beat(int port, hyd_rd_beat_t beat);
-      rd_line_t line;
-      bit second;
-      if (!port_busy.exists(port)) port_busy[port] = 0;
-      if (expected[port].size() == 0) begin
-        fail($sformatf("port %0d got a beat nobody sent", port));
+    // Port side, one cycle after the slice handed the line over
+    function void check_line(int port, hyd_rd_line_t line);
+      hyd_rd_line_t want;
+      if (!expected.exists(port) || expected[port].size() == 0) begin
+        fail($sformatf("port %0d got a line nobody sent", port));
         return;
       end
-      line   = expected[port][0];
-      second = port_busy[port];
-      if (beat.tag != line.tag || beat.err != line.err || beat.last != second) begin
-        fail($sformatf(
-             "port %0d: beat tag %0d last %0d, expected tag %0d last %0d",
-             port,
-             beat.tag,
-             beat.last,
-             line.tag,
-             second
-             ));
+      want = expected[port].pop_front();
+      if (line != want) begin
+        fail($sformatf("port %0d: line tag %0d err %b, expected tag %0d err %b or other data", port,
+                       line.tag, line.err, want.tag, want.err));
       end
-      if (beat.beat != (second ? !line.first_beat : line.first_beat)) fail("beat index");
-      if (beat.data != (beat.beat ? line.data1 : line.data0)) fail("beat data");
-      if (second) begin
-        void'(expected[port].pop_front());
-        lines++;
-      end
-      port_busy[port] = !second;
+      if (expected[port].size() != 0) fail($sformatf("port %0d took two lines in a cycle", port));
+      lines++;
     endfunction
 
-    function void check_no_beat(int port);
-      if (port_busy.exists(port) && port_busy[port]) begin
-        fail($sformatf("port %0d: the second beat did not follow the first", port));
-        port_busy[port] = 0;
+    function void check_no_line(int port);
+      if (expected.exists(port) && expected[port].size() != 0) begin
+        fail($sformatf("port %0d: a line taken from a slice never arrived", port));
+        expected[port].delete();
       end
     endfunction
 
