@@ -98,7 +98,7 @@ module hyd_llc #(
   hyd_line_req_t [NumPorts-1:0] port_req;
   logic [NumPorts-1:0][NumSlices-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] port_credit;
   logic [NumPorts-1:0] port_rd_valid;
-  hyd_rd_beat_t [NumPorts-1:0] port_rd_beat;
+  hyd_rd_line_t [NumPorts-1:0] port_rd_line;
   logic [NumPorts-1:0][NumSlices-1:0] port_ack_valid;
   hyd_wr_ack_t [NumPorts-1:0][NumSlices-1:0] port_ack;
   logic [NumPorts-1:0] port_idle;
@@ -119,8 +119,8 @@ module hyd_llc #(
         .line_req_valid_o(port_req_valid[p]),
         .line_req_o      (port_req[p]),
         .credit_i        (port_credit[p]),
-        .rd_beat_valid_i (port_rd_valid[p]),
-        .rd_beat_i       (port_rd_beat[p]),
+        .rd_line_valid_i (port_rd_valid[p]),
+        .rd_line_i       (port_rd_line[p]),
         .ack_valid_i     (port_ack_valid[p]),
         .ack_i           (port_ack[p]),
         .idle_o          (port_idle[p])
@@ -132,7 +132,7 @@ module hyd_llc #(
   hyd_line_req_t [NumSlices-1:0][NumPorts-1:0] slice_req;
   logic [NumSlices-1:0][NumPorts-1:0][BanksPerSlice-1:0][NumReqKinds-1:0] slice_credit;
   logic [NumSlices-1:0][NumPorts-1:0] slice_rd_valid;
-  hyd_rd_beat_t [NumSlices-1:0][NumPorts-1:0] slice_rd_beat;
+  hyd_rd_line_t [NumSlices-1:0][NumPorts-1:0] slice_rd_line;
   logic [NumSlices-1:0][NumPorts-1:0] slice_rd_ready;
   logic [NumSlices-1:0][NumPorts-1:0] slice_ack_valid;
   hyd_wr_ack_t [NumSlices-1:0][NumPorts-1:0] slice_ack;
@@ -159,12 +159,12 @@ module hyd_llc #(
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .slice_rd_valid_i (slice_rd_valid),
-      .slice_rd_beat_i  (slice_rd_beat),
+      .slice_rd_line_i  (slice_rd_line),
       .slice_rd_ready_o (slice_rd_ready),
       .slice_ack_valid_i(slice_ack_valid),
       .slice_ack_i      (slice_ack),
       .port_rd_valid_o  (port_rd_valid),
-      .port_rd_beat_o   (port_rd_beat),
+      .port_rd_line_o   (port_rd_line),
       .port_ack_valid_o (port_ack_valid),
       .port_ack_o       (port_ack),
       .idle_o           (rsp_idle)
@@ -197,7 +197,7 @@ module hyd_llc #(
         .req_i            (slice_req[s]),
         .credit_o         (slice_credit[s]),
         .rd_valid_o       (slice_rd_valid[s]),
-        .rd_beat_o        (slice_rd_beat[s]),
+        .rd_line_o        (slice_rd_line[s]),
         .rd_ready_i       (slice_rd_ready[s]),
         .ack_valid_o      (slice_ack_valid[s]),
         .ack_o            (slice_ack[s]),
