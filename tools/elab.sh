@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Design rules of one build top: no latch, loop, undriven or multiply driven net
+# Design rules of one build top: no latch, loop, undriven or multiply driven net,
+# and no read past the end of an array
 # Usage: tools/elab.sh TOP FLAT_FILE_LIST OUT_DIR
 set -euo pipefail
 
@@ -20,14 +21,18 @@ done
 
 set +e
 gatesyn --run-record "$record" lint --top "$top" --rules chip --no-latches \
-  "${boxes[@]}" -f "$flist"
-status=$?
+  "${boxes[@]}" -f "$flist" 2>&1 | tee "$out/lint.log"
+status=${PIPESTATUS[0]}
 set -e
 
-# Only a record that says pass, with the exit code we saw, passes.
-python3 - "$record" "$status" << 'PYEOF'
-import json, sys
-path, status = sys.argv[1], int(sys.argv[2])
+# Only a record that says pass, with the exit code we saw, passes. SV-276 marks
+# an index that can pass the end of what it reads, which leaves the netlist free
+# to return any value there, so it fails the check too. gatesyn prints at most
+# 20 messages of one code and names each array once, so the count comes from
+# the record.
+python3 - "$record" "$status" "$out/lint.log" << 'PYEOF'
+import json, re, sys
+path, status, log = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 try:
     record = json.load(open(path))
 except (OSError, ValueError) as error:
@@ -37,7 +42,15 @@ print(f"elab: end {record.get('end')}, exit {record.get('exit_code')}, rules {ch
       f"warnings {record.get('counts', {}).get('warnings')}")
 for reason in record.get("reasons", []):
     print(f"elab: {reason.get('code')} {reason.get('detail')}")
+counts = record.get("counts", {})
+by_code = counts.get("warnings_by_code")
+if not isinstance(by_code, dict) or sum(by_code.values()) != counts.get("warnings"):
+    sys.exit("elab: the record does not count its warnings by code")
+printed = len(re.findall(r"\[SV-276\]", open(log, errors="replace").read()))
+past_end = max(by_code.get("SV-276", 0), printed)
+if past_end:
+    print(f"elab: {past_end} reads past the end of an array (SV-276)")
 ok = (record.get("end") == "pass" and record.get("exit_code") == status == 0
-      and checks.get("lint_rules") == "pass")
+      and checks.get("lint_rules") == "pass" and past_end == 0)
 sys.exit(0 if ok else 1)
 PYEOF
