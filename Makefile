@@ -199,15 +199,20 @@ cq-hit-rate: test-start
 	$(call summary,$(TEST_GROUP))
 
 # Design rules
-# Synthesis reads each build top and refuses latches, combinational loops and
-# undriven or multiply driven nets.
+# Synthesis reads each build top and refuses latches, combinational loops,
+# undriven or multiply driven nets and reads past the end of an array. The
+# reduced top is read too, because its smaller MSHR file and arrays are the
+# ones that are laid out and proved.
+ELAB_BUILDS := $(BUILDS) reduced
+TOP_reduced := hyd_llc_reduced
+
 elab-start:
 	@rm -rf $(OUT)/results/elab
 
 elab-%: elab-start
 	$(call check,elab,$*,$(call flist,$*) && $(ELAB_CHECK) $(TOP_$*) $(OUT)/flist/$*.f $(OUT)/elab/$*)
 
-elab: $(foreach b,$(BUILDS),elab-$(b))
+elab: $(foreach b,$(ELAB_BUILDS),elab-$(b))
 	$(call summary,elab)
 
 # Formal

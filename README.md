@@ -75,7 +75,7 @@ root and writes to `build/`.
 | `make lint` | Verilator `-Wall` and slang on both build tops, waivers in `lint/` |
 | `make test BUILD=array` | unit testbenches and the top-level tests of `dv/tests/testlist.txt` for the array build |
 | `make test BUILD=edge SEED=11` | the top-level tests on the edge build with seed 11 |
-| `make elab` | synthesis design rules: no latch, loop, undriven or multiply driven net |
+| `make elab` | synthesis design rules on both builds and the reduced top: no latch, loop, undriven or multiply driven net, and no read past the end of an array |
 | `make formal` | the proofs of `formal/` and their assertions in simulation |
 | `make coverage` | Verilator line and branch coverage of the top-level tests of both builds, with the unit testbenches beside it, and the test plan's cover points |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/enabled.txt` |
