@@ -203,7 +203,15 @@ module hyd_regs #(
   logic writable;
   logic rule_err;
 
-  assign writable = (sel_q != SelNone) && RegWritable[int'(sel_q)-1];
+  // Spare select codes past the last register are not writable
+  always_comb begin
+    writable = 1'b0;
+    for (int unsigned n = 0; n < NumRegs; n++) begin
+      if (sel_q == sel_e'(n + 1)) begin
+        writable = RegWritable[n];
+      end
+    end
+  end
 
   assign rule_err = ports_err || maint_err || inject_err || window_err;
 
