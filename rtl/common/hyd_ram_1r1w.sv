@@ -70,7 +70,6 @@ module hyd_ram_1r1w #(
     logic [MacroAddrWidth-1:0] local_waddr;
     logic [RowWidth-1:0] read_row;
     logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] row_q;
     logic [PaddedWidth-1:0] padded_wdata;
     logic [PaddedWidth-1:0] padded_wmask;
     logic [Rows-1:0] tile_read;
@@ -155,14 +154,30 @@ module hyd_ram_1r1w #(
     end
 
     // Read row select
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        row_q <= read_row;
+    // Compare with each row rather than index by the register, which can hold
+    // codes past the last row after a random start.
+    if (Rows > 1) begin : gen_row_select
+      logic [RowWidth-1:0] row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          row_q <= read_row;
+        end
       end
+
+      always_comb begin
+        row_rdata = '0;
+        for (int unsigned row = 0; row < Rows; row++) begin
+          if (row_q == RowWidth'(row)) begin
+            row_rdata = tile_rdata[row];
+          end
+        end
+      end
+    end else begin : gen_one_row_select
+      assign row_rdata = tile_rdata[0];
     end
 
-    assign row_rdata = tile_rdata[row_q];
-    assign rdata_o   = row_rdata[Width-1:0];
+    assign rdata_o = row_rdata[Width-1:0];
   end
 
 `ifndef SYNTHESIS
