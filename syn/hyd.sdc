@@ -23,15 +23,97 @@ set_input_delay -min $input_min -clock core_clock $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
 
+# Interfaces between units
+# Each unit is laid out alone with this file. With 40% outside on both sides of
+# an output that feeds another unit, the driver may take 60% of the period to
+# its pin while the receiver expects the signal at 40%. Where the output comes
+# straight from a flop, we split the period between the two units instead: the
+# receiving input is due at the flop's clock-to-output plus a wire budget, and
+# the driving unit must have the output at its pin by then, so the two sides
+# add up to one period and each layout checks its own. We budget 150 ps for the
+# flop's clock to output, which covers an ASAP7 flop with asynchronous reset and
+# its output inverter at the slow corner (135 ps at the loads seen in layout).
+# The earliest arrival is shared the same way: the driver holds its output for
+# 50 ps after the edge, and the receiver counts on exactly that.
+set flop_output 150
+set wire_share 0.25
+set split_input_max [expr {$flop_output + $wire_share * $clock_period}]
+set split_output_max [expr {$clock_period - $split_input_max}]
+
+# Only the full build tops have the memory ports' response inputs
+set top [expr {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0}]
+
+# Applies the split to whichever side of the interface this unit holds. The
+# full build tops hold neither side.
+proc split_interface {outputs inputs} {
+  global top split_input_max split_output_max input_min
+  if {$top} {
+    return
+  }
+  foreach pattern $outputs {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports] > 0} {
+      set_output_delay -max $split_output_max -clock core_clock $ports
+      set_output_delay -min [expr {-$input_min}] -clock core_clock $ports
+    }
+  }
+  foreach pattern $inputs {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports] > 0} {
+      set_input_delay -max $split_input_max -clock core_clock $ports
+      set_input_delay -min $input_min -clock core_clock $ports
+    }
+  }
+}
+
+# Crossbar to slice: the request register (valid_q, head_q, mask_q, data_q)
+split_interface {slice_req_valid_o* slice_req_o*} {req_valid_i* req_i*}
+
+# Crossbar to requester port: the credit return register (credit_q)
+split_interface {port_credit_o*} {credit_i*}
+
+# Response return to requester port: the beat and acknowledge registers
+# (rd_valid_q, rd_beat_q, ack_valid_q, ack_q). The response return must keep
+# these four outputs on flops.
+split_interface {port_rd_valid_o* port_rd_beat_o* port_ack_valid_o* port_ack_o*} \
+  {rd_beat_valid_i* rd_beat_i* ack_valid_i* ack_i*}
+
+# Registers to requester ports and slices: the configuration registers of the
+# register unit's parts (bankmap_q, part_q, window_q, default_part_q, maint_q,
+# inject_q, hold_q, flush_done_q)
+split_interface {reg_cfg_o*} {reg_cfg_i*}
+
+# Power-fail synchronizer to the registers and slices: its second flop (sync_q)
+split_interface {q_o*} {power_fail_i*}
+
+# Slice to memory port: the fill request register of the MSHR file (ar_valid_q,
+# ar_line_q, ar_idx_q). The MSHR file must keep these two outputs on flops.
+split_interface {fill_req_valid_o* fill_req_o*} {fill_req_valid_i* fill_req_i*}
+
+# Memory port to slice: the R register (r_q) carries the fill beat's fields.
+# fill_beat_valid_o is not split, because it also decodes the client.
+split_interface {fill_beat_o*} {fill_beat_i*}
+
+# Memory port to registers: the error register of the error queues (err_q)
+split_interface {err_o*} {mem_err_i*}
+
+# The other outputs between units have logic behind their flops and keep the
+# 40% budget on both sides. Each could be split once its driver leaves a flop:
+# the port's line requests (line_req_valid_o, line_req_o), the slice's credits
+# (credit_o), read beats and acknowledges (rd_valid_o, rd_beat_o, ack_valid_o,
+# ack_o), write-backs (wb_valid_o, wb_o) and status (status_o), the response
+# return's read ready (slice_rd_ready_o), and the memory port's ready and done
+# outputs (fill_req_ready_o, wb_ready_o, wb_done_valid_o, wb_done_o). The idle
+# flags and the slices' event outputs pass through the top's gates, and the
+# accept flop of the top (accept_i) has no layout to check its side.
+
 # Asynchronous inputs
 # At the top, rst_ni asserts asynchronously and is released through the reset
 # synchronizer, and power_fail_i enters through a two-flop synchronizer, so neither
 # port has a same-cycle path to time. The synchronizers are laid out as units of
 # their own, whose inputs (rst_ni of hyd_rst_sync, d_i of hyd_sync) are these
 # asynchronous pins. Every other unit receives both behind the synchronizers, and
-# the registers' power_fail_i is then a flop output and stays timed. Only the top
-# has the memory ports' response inputs.
-set top [expr {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0}]
+# the registers' power_fail_i is then a flop output and stays timed.
 set reset_synchronizer [expr {[llength [get_ports -quiet rst_no]] > 0}]
 set power_fail_synchronizer [expr {[llength [get_ports -quiet d_i]] > 0}]
 
