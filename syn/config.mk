@@ -86,6 +86,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Hold buffers, and the slack at both corners for the layout check
+# Hold is repaired before routing, and the routed wires can take a few ps back
+# from the input paths, which are padded by about the latency of the clock tree.
+# The repair therefore aims 20 ps above zero.
+export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(HYD_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HYD_ROOT)/syn/hold_buffers.tcl
 export POST_FINAL_REPORT_TCL = $(HYD_ROOT)/syn/corner_slack.tcl
