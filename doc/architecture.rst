@@ -1742,9 +1742,10 @@ Layout
 
 ``make pnr`` lays out the reduced configuration one unit at a time, because
 the reduced top synthesizes to about 1.8 million cells. Each unit is its own
-top with the same constraints: the 2.5 ns clock and 40% of the period outside
-the unit on every data port. The reset synchronizer (``hyd_rst_sync``) and
-the power-fail synchronizer (``hyd_sync``) are laid out as two small units as
+top with the same constraints: the 2.5 ns clock, 40% of the period outside the
+unit on every port of the block, and a split of the period on the flop-driven
+ports between units (below). The reset synchronizer (``hyd_rst_sync``) and the
+power-fail synchronizer (``hyd_sync``) are laid out as two small units as
 well. Outside the units the top holds only their wiring, the accept flop that
 opens the ports and two reductions (the event outputs and the idle flag),
 which no layout covers yet.
@@ -1790,6 +1791,31 @@ that are asynchronous by design: ``rst_ni`` of the reset synchronizer,
 at the top. The reset synchronizer has no recovery or removal check of its
 own, and the layout check accepts that for this unit alone. For every other
 unit it fails on a missing or negative recovery or removal figure.
+
+Between two units the 40% rule does not add up: the driving unit may take 60%
+of the period to its pin, while the receiving unit expects the signal at 40%.
+Where the driving output leaves a flop with no gate behind it, the constraints
+split the period instead. We take 150 ps for the flop's clock to output (an
+ASAP7 flop with asynchronous reset and its output inverter at the slow corner
+measures about 135 ps) and 25% of the period, 625 ps, for the wires from that
+flop to the receiving unit's pin. The receiving input is therefore due at 775
+ps, and the driving unit has to have the output at its pin by 775 ps (an
+output delay of 1,725 ps), so the two layouts together account for exactly one
+period and each checks its own side. The earliest arrival is 50 ps on both
+sides: the driver holds its output that long and the receiver counts on it.
+
+The split covers the crossbar's request register towards the slices and its
+credit register towards the ports, the response return's beat and acknowledge
+registers towards the ports, the registers' configuration outputs, the
+power-fail synchronizer's output, the MSHR file's fill request register, and
+the memory port's R register (the fill beat) and error register. An output
+with a gate behind its flop keeps 40% on both sides, because the gate's delay
+belongs to the driver and no fixed figure holds it. This is the case for the
+port's line requests, the slice's credits, read beats, acknowledges,
+write-backs and status, the response return's read ready, the memory port's
+ready and done outputs, and everything that passes through the top's gates.
+``syn/hyd.sdc`` names each interface, and the README gives the figures of the
+units laid out with it.
 
 ``make pnr`` gave these figures with the reset release timed, on the commit
 that merged the reset timing, in two runs at the same time (the slice, and the

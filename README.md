@@ -90,9 +90,10 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 
 ## Release
 
-There is no release. Release 1.0 needs `make pnr` to pass, and after two rounds
-of changes to its RTL the slice still misses the slow corner by 75 ps (below), so
-no release tag was made. Every feature of the specification is built and tested
+There is no release. Release 1.0 needs `make pnr` and `make elab` to pass. The
+slice missed the slow corner by 75 ps in its last layout, before the constraints
+split the period between units, and several slice lines still read past the end
+of an array (both below), so no release tag was made. Every feature of the specification is built and tested
 at the top level (two rules only in part, listed under known issues), no test
 shows data corruption or a hang, and every other target of the requirements is
 met or listed under known issues.
@@ -103,7 +104,9 @@ Each figure comes from the make target in the last column (for tests, the test's
 `MEASURE` lines). The RTL of this README is that of commit b884b12, and every
 figure was measured on that RTL. The later commits change how the coverage build draws
 its bursts, the documents, the test list's reasons, the reporting of known runs
-and the gate-level target names.
+and the gate-level target names, guard the reads past an array's end in the
+registers and the RAM wrappers, and split the period between units in the
+constraints. The layout figures name the commit they were measured on.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
@@ -170,28 +173,60 @@ report, an unrouted net, a router DRC violation or negative slack at the slow
 (WC) or fast (BC) corner. The reset and power-fail synchronizers are units of
 their own. Reset release is timed: every unit's `rst_ni` has a budget for the
 synchronizer flop and the top's reset tree, and the recovery and removal checks
-at the flops' reset pins are met. The figures below come from `make pnr` on
-b884b12, run as two runs at the same time, one with `PNR_UNITS=slice` and one
-with the other units (slack in ps, every net routed).
+at the flops' reset pins are met. Hold is repaired with 20 ps to spare, because
+routing can take a few ps back from the input paths.
+
+Every port of the block leaves 40% of the period outside its unit. Between two
+units, where the driving output leaves a flop with no gate behind it, the
+constraints split the period instead. The receiving input is due 775 ps into
+the cycle (150 ps for the flop's clock to output and a wire budget of 25% of
+the period), and the driving unit must have the output at its pin by then, so
+the two layouts share exactly one period. The earliest arrival is 50 ps on both
+sides. For example, the slice's request input now arrives at 775 ps instead of
+1,000 ps, and the crossbar must deliver it by 775 ps instead of 1,500 ps.
+
+| interface | driving outputs | receiving inputs |
+|---|---|---|
+| crossbar to slice | `slice_req_valid_o`, `slice_req_o` | `req_valid_i`, `req_i` |
+| crossbar to requester port | `port_credit_o` | `credit_i` |
+| response return to requester port | `port_rd_valid_o`, `port_rd_beat_o`, `port_ack_valid_o`, `port_ack_o` | `rd_beat_valid_i`, `rd_beat_i`, `ack_valid_i`, `ack_i` |
+| registers to requester ports and slices | `reg_cfg_o` | `reg_cfg_i` |
+| power-fail synchronizer to registers and slices | `q_o` | `power_fail_i` |
+| slice (MSHR file) to memory port | `fill_req_valid_o`, `fill_req_o` | `fill_req_valid_i`, `fill_req_i` |
+| memory port to slice | `fill_beat_o` | `fill_beat_i` |
+| memory port to registers | `err_o` | `mem_err_i` |
+
+Each driving output was checked in the RTL and in the unit's synthesized
+netlist, where it is a flop followed by its output inverter. The other outputs
+between units have gates behind their flops and keep 40% on both sides, and
+`syn/hyd.sdc` lists them. The port's line requests and the slice's credits,
+read beats and acknowledges would qualify once they leave flops.
+
+The figures below come from `make pnr` with `PNR_CORES=3` on 0e2989b, run as
+`PNR_UNITS="mem regs xbar reset_sync power_fail_sync"` and then `PNR_UNITS=port`,
+on a machine shared with other jobs (a load of 20 to 47 on 8 cores), so the run
+times are long. The response return and the slice were not laid out again,
+because the machine was too busy for the slice's hour of layout, and their rows
+(marked b884b12) come from the earlier run with 40% on every port (slack in ps,
+every net routed).
 
 | unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | run time |
 |---|---|---|---|---|---|---|---|---|---|
-| port | 54,942 | 0 | +32 | +48 | +837 / +72 | +413 | +14 | +1,060 / +51 | 3.4 min |
-| xbar | 54,493 | 0 | +749 | +22 | +810 / +134 | +1,132 | +19 | +1,056 / +64 | 3.0 min |
-| rsp (response return) | 22,020 | 0 | +40 | +40 | +990 / +84 | +275 | +31 | +1,131 / +58 | 4.4 min |
-| slice | 632,374 | 0 | **-75** | +15 | +507 / +148 | +728 | +22 | +920 / +71 | 57.6 min |
-| mem | 21,348 | 0 | +430 | +40 | +1,069 / +65 | +467 | +26 | +1,180 / +37 | 3.6 min |
-| regs | 44,387 | 0 | +624 | +74 | +732 / +131 | +1,086 | +36 | +1,009 / +70 | 4.7 min |
+| port | 58,060 | 0 | +69 | +71 | +305 / +76 | +324 | +33 | +796 / +56 | 5.3 min |
+| xbar | 60,693 | 0 | +317 | +53 | +864 / +99 | +536 | +29 | +1,075 / +58 | 2.0 min |
+| rsp (response return), b884b12 | 22,020 | 0 | +40 | +40 | +990 / +84 | +275 | +31 | +1,131 / +58 | 4.4 min |
+| slice, b884b12 | 632,374 | 0 | **-75** | +15 | +507 / +148 | +728 | +22 | +920 / +71 | 57.6 min |
+| mem | 23,396 | 0 | +427 | +58 | +1,031 / +67 | +466 | +32 | +1,158 / +40 | 2.7 min |
+| regs | 44,542 | 0 | +329 | +72 | +607 / +97 | +546 | +38 | +950 / +61 | 6.7 min |
 | reset_sync | 114 | 0 | +103 | +67 | not timed (its input is the asynchronous reset) | +182 | +31 | not timed | 0.3 min |
-| power_fail_sync | 114 | 0 | +1,352 | +70 | +1,268 / +17 | +1,432 | +32 | +1,258 / +31 | 0.4 min |
+| power_fail_sync | 115 | 0 | +619 | +68 | +1,247 / +38 | +703 | +19 | +1,247 / +42 | 0.3 min |
 
-`make pnr` fails, because the slice misses setup at WC by 75 ps (324 failing
-endpoints, -6.7 ns in total). Every failing path starts at the slice's request
-input, which the crossbar drives from its registers, and ends in a bank's state
-or tag RAM read register or in the issue stage's age matrix, all in the cycle in
-which a request arrives. With the 40% of the period that every port leaves
-outside its unit, these paths have 1.5 ns. The slice missed by 630 ps on the RTL
-before this round's changes to its response queues, issue stage and S1 lookups.
+Under the 40% rule the slice missed setup at WC by 75 ps (324 failing
+endpoints, -6.7 ns in total). Every failing path started at the slice's request
+input and ended in a bank's state or tag RAM read register or in the issue
+stage's age matrix, all in the cycle in which a request arrives. The split
+gives these paths 225 ps more, but whether the slice now meets its slow corner
+is known only once it is laid out again.
 
 `make gate` on b884b12 synthesizes the reduced top (1,779,047 cells, 401,429
 flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
@@ -206,15 +241,19 @@ memory at over 10 GB before.
 
 Each of these is open.
 
-- `make pnr` fails: the slice misses setup at the slow corner by 75 ps
-  (324 endpoints), on paths from its request input, which arrive 1 ns into the
-  cycle under the 40% port budget, into the state and tag RAM read registers and
-  the issue age matrix of a bank. The next step is to keep a request's lookup
-  inputs per request-buffer entry, so that the arrival cycle drives less logic.
-  The crossbar drives these inputs from registers, so a budget split between
-  the two units would also meet the paths, but the constraints keep the one 40%
-  rule for every port. Every other unit, both corners, hold, recovery and
-  removal are met, and every net of every unit is routed with no DRC violation.
+- `make pnr` has not passed. Under the 40% port budget the slice missed setup
+  at the slow corner by 75 ps, on paths from its request input. The
+  constraints now split the period between units where the driving output
+  leaves a flop, which gives those paths 225 ps more, but the slice and the
+  response return have not been laid out with them. Every other unit meets
+  both corners with every net routed and no DRC violation.
+- `make elab` fails: 29 lines in six files still read past the end of an
+  array (in `hyd_pkg.sv`, `hyd_bank_issue.sv`, `hyd_mshr_file.sv`,
+  `hyd_req_buf.sv`, `hyd_slice_rsp.sv` and `hyd_wait_queue.sv`), most in the
+  edge build or the reduced configuration, where a port number or an MSHR
+  number has more codes than the array has entries. The index never passes
+  the end in operation, but the netlist is free to return anything there, and
+  the equivalence proofs treat the RTL's X there as any value.
 - Hits wait longer than 40 cycles under 80% load (`load_80`, known in the test
   list): 56 cycles in the mixed phase and 93 in the miss-heavy phase on the array
   build (57 and 98 on edge), or 56 and 113 counted from ARVALID. In the mixed
@@ -241,9 +280,7 @@ Each of these is open.
   The reset tree has a budget of 1,000 ps in the units' constraints, which no
   layout measures.
 - The proof of the whole reduced top gave no answer (killed for memory), so
-  equivalence is proved unit by unit only. Several RTL lines read past the end
-  of an array (synthesis warns of them), so the proofs treat the RTL's X there
-  as any value.
+  equivalence is proved unit by unit only.
 - The request buffer's write store is declared as one array of 9,216 bits per
   bank (2,304 per port), above the 4,096-bit rule for flops, and kept as flops
   because every port can write an entry in the same cycle.
