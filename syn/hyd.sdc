@@ -72,11 +72,11 @@ split_interface {slice_req_valid_o* slice_req_o*} {req_valid_i* req_i*}
 # Crossbar to requester port: the credit return register (credit_q)
 split_interface {port_credit_o*} {credit_i*}
 
-# Response return to requester port: the beat and acknowledge registers
-# (rd_valid_q, rd_beat_q, ack_valid_q, ack_q). The response return must keep
+# Response return to requester port: the line and acknowledge registers
+# (rd_valid_q, rd_line_q, ack_valid_q, ack_q). The response return must keep
 # these four outputs on flops.
-split_interface {port_rd_valid_o* port_rd_beat_o* port_ack_valid_o* port_ack_o*} \
-  {rd_beat_valid_i* rd_beat_i* ack_valid_i* ack_i*}
+split_interface {port_rd_valid_o* port_rd_line_o* port_ack_valid_o* port_ack_o*} \
+  {rd_line_valid_i* rd_line_i* ack_valid_i* ack_i*}
 
 # Registers to requester ports and slices: the configuration registers of the
 # register unit's parts (bankmap_q, part_q, window_q, default_part_q, maint_q,
@@ -100,7 +100,7 @@ split_interface {err_o*} {mem_err_i*}
 # The other outputs between units have logic behind their flops and keep the
 # 40% budget on both sides. Each could be split once its driver leaves a flop:
 # the port's line requests (line_req_valid_o, line_req_o), the slice's credits
-# (credit_o), read beats and acknowledges (rd_valid_o, rd_beat_o, ack_valid_o,
+# (credit_o), read lines and acknowledges (rd_valid_o, rd_line_o, ack_valid_o,
 # ack_o), write-backs (wb_valid_o, wb_o) and status (status_o), the response
 # return's read ready (slice_rd_ready_o), and the memory port's ready and done
 # outputs (fill_req_ready_o, wb_ready_o, wb_done_valid_o, wb_done_o). The idle
