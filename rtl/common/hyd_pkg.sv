@@ -183,9 +183,12 @@ package hyd_pkg;
 
   function automatic logic [FoldWidth-1:0] bank_fold(logic [AddrWidth-1:0] addr, hyd_bankmap_t map);
     logic [FoldWidth-1:0] fold;
-    fold = '0;
+    logic [(1<<BitPosWidth)-1:0] padded;
+    // Positions past the address read zero
+    padded = (1 << BitPosWidth)'(addr);
+    fold   = '0;
     for (int unsigned k = 0; k < NumBankBits; k++) begin
-      if (map.enable[k] && (map.position[k] < BitPosWidth'(AddrWidth)) && addr[map.position[k]]) begin
+      if (map.enable[k] && padded[map.position[k]]) begin
         fold = fold ^ FoldMatrix[k];
       end
     end
@@ -340,8 +343,8 @@ package hyd_pkg;
 
   // Slice to port read line, both beats in one transfer
   typedef struct packed {
-    logic [RobIdxWidth-1:0] tag;
-    logic [BeatsPerLine-1:0] err;
+    logic [RobIdxWidth-1:0]   tag;
+    logic [BeatsPerLine-1:0]  err;
     logic [LineDataWidth-1:0] data;
   } hyd_rd_line_t;
 
