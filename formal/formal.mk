@@ -6,7 +6,7 @@ FORMAL_BENCHES += $(FORMAL_ADDED)
 
 FORMAL_SRC_rob := rtl/common/hyd_pkg.sv rtl/common/hyd_macro_pkg.sv \
   $(wildcard rtl/common/macros/fakeregfile_*.sv) rtl/common/hyd_ram_1r1w.sv rtl/common/hyd_fifo.sv \
-  rtl/port/hyd_port_rob.sv
+  rtl/port/hyd_port_turn.sv rtl/port/hyd_port_rob.sv
 FORMAL_SRC_mshr := rtl/common/hyd_pkg.sv rtl/common/hyd_macro_pkg.sv rtl/common/hyd_ram_1r1w.sv \
   rtl/common/hyd_fifo.sv rtl/common/hyd_rr_arb.sv rtl/slice/hyd_slice_pkg.sv \
   rtl/slice/hyd_mshr_line_buf.sv rtl/slice/hyd_mshr_file.sv rtl/slice/hyd_wbb.sv

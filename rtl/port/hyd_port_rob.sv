@@ -2,16 +2,17 @@
 //
 // Every read line piece owns one entry from its request until its last beat has
 // moved into the R queue. The slice returns a whole line in one cycle, which is
-// written into two 256-bit RAM halves, while flops keep the piece and a link to
-// the next entry of the same ARID, so an entry can start on R once its line is in
-// and its predecessor has drained. At each piece boundary the engine serves the
-// ARID chains round robin over chain slots, and a beat of a line arriving for an
-// idle engine bypasses the RAM.
+// written into a line-wide RAM, while flops keep the piece and a link to the
+// next entry of the same ARID, so an entry can start on R once its line is in
+// and its predecessor has drained. At each piece boundary the engine serves
+// these chains in turn (hyd_port_turn), and a beat of a line that arrives for
+// an idle engine bypasses the RAM.
 //
-// A chain takes a free slot when its first entry is allocated and keeps it while
-// it has entries, so the turn stays with the chain and not with the entry that is
-// its head. A find-first over 64 slot bits from the turn pointer then bounds the
-// wait of a ready chain to one piece of every other chain, without an age matrix.
+// We give each chain a slot for its whole life, so its next entry inherits its
+// place in the turn, and pick the first ready slot from a pointer with a
+// find-first over 64 bits. Unlike a had-its-turn bit with rounds, this also
+// bounds the wait of a chain that has just been served, because new chains
+// cannot keep a round open and no round restarts out of order.
 module hyd_port_rob #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
@@ -67,12 +68,6 @@ module hyd_port_rob #(
   logic [Entries-1:0][IdxWidth-1:0] next_q;
   logic [Entries-1:0] started_q;
   logic [Entries-1:0][SlotWidth-1:0] slot_q;
-
-  // Chain slots
-  logic [Slots-1:0] slot_busy_q;
-  logic [Slots-1:0] slot_ready_q;
-  logic [SlotWidth-1:0] turn_q;
-  logic [SlotWidth-1:0] slot_free_q;
 
   // Free entry, found one cycle ahead
   logic free_valid_q;
@@ -138,45 +133,18 @@ module hyd_port_rob #(
   assign arrive_head = rd_line_valid_i && valid_q[line_entry] && head_q[line_entry] &&
       !started_q[line_entry];
 
-  // Turn among the ready chains
-  //
-  // slot_ready_q marks the chains whose head has its line and has not started.
-  // The first one at or after the turn pointer wins, and the pointer then moves
-  // past it, so a chain that was just served comes last.
+  // Ready chain heads
   logic [Entries-1:0] ready;
-  logic [Slots-1:0] upper;
-  logic [Slots-1:0] ready_upper;
   logic turn_any;
   logic [SlotWidth-1:0] turn_slot;
-  logic [SlotWidth-1:0] turn_slot_upper;
-  logic [SlotWidth-1:0] turn_slot_any;
   logic [Entries-1:0] turn_match;
   logic [IdxWidth-1:0] turn_entry;
 
+  // One ready head per slot, so the match is one-hot
   always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      ready[e] = valid_q[e] && head_q[e] && !started_q[e] && arrived_q[e];
-    end
-    for (int unsigned s = 0; s < Slots; s++) begin
-      upper[s] = SlotWidth'(s) >= turn_q;
-    end
-    ready_upper = slot_ready_q & upper;
-    turn_slot_upper = '0;
-    turn_slot_any = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (ready_upper[s]) begin
-        turn_slot_upper = SlotWidth'(s);
-      end
-      if (slot_ready_q[s]) begin
-        turn_slot_any = SlotWidth'(s);
-      end
-    end
-    turn_any   = |slot_ready_q;
-    turn_slot  = (|ready_upper) ? turn_slot_upper : turn_slot_any;
-
-    // One ready head per slot, so the match is one-hot
     turn_entry = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
+      ready[e] = valid_q[e] && head_q[e] && !started_q[e] && arrived_q[e];
       turn_match[e] = ready[e] && (slot_q[e] == turn_slot);
       turn_entry |= {IdxWidth{turn_match[e]}} & IdxWidth'(e);
     end
@@ -299,9 +267,6 @@ module hyd_port_rob #(
   logic [IdxWidth-1:0] wake_entry;
   logic wake_ready;
   logic arrive_ready;
-  logic grant_turn;
-  logic grant_arrive;
-  logic grant_wake;
   logic load_grant;
   logic [IdxWidth-1:0] grant_idx;
   logic [SlotWidth-1:0] grant_slot;
@@ -311,9 +276,6 @@ module hyd_port_rob #(
       (arrived_q[wake_entry] || (rd_line_valid_i && (line_entry == wake_entry)));
   assign arrive_ready = arrive_head && !direct_start;
   assign load_grant = (turn_any || arrive_ready || wake_ready) && (!eng_active_q || finish);
-  assign grant_turn = load_grant && turn_any;
-  assign grant_arrive = load_grant && !turn_any && arrive_ready;
-  assign grant_wake = load_grant && !turn_any && !arrive_ready;
 
   always_comb begin
     if (turn_any) begin
@@ -517,64 +479,37 @@ module hyd_port_rob #(
   // finishes with no successor.
   logic pred_drains;
   logic new_chain;
+  logic [SlotWidth-1:0] free_slot;
   logic [SlotWidth-1:0] alloc_slot;
   logic chain_ends;
-  logic [Slots-1:0] slot_free_after;
-  logic [SlotWidth-1:0] slot_free_next;
+  logic start;
+  logic [SlotWidth-1:0] start_slot;
 
   assign pred_drains = finish && (cur_entry == pred_idx);
-  assign new_chain   = alloc_i && !pred_found;
-  assign alloc_slot  = pred_found ? slot_q[pred_idx] : slot_free_q;
-  assign chain_ends  = finish && !has_next_q[cur_entry] && !(alloc_i && pred_found && pred_drains);
+  assign new_chain = alloc_i && !pred_found;
+  assign alloc_slot = pred_found ? slot_q[pred_idx] : free_slot;
+  assign chain_ends = finish && !has_next_q[cur_entry] && !(alloc_i && pred_found && pred_drains);
+  assign start = load_grant || direct_start;
+  assign start_slot = load_grant ? grant_slot : cur_slot;
 
-  always_comb begin
-    slot_free_after = ~slot_busy_q;
-    if (new_chain) begin
-      slot_free_after[slot_free_q] = 1'b0;
-    end
-    slot_free_next = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (slot_free_after[s]) begin
-        slot_free_next = SlotWidth'(s);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_busy_q  <= '0;
-      slot_ready_q <= '0;
-      slot_free_q  <= '0;
-      turn_q       <= '0;
-    end else begin
-      slot_free_q <= slot_free_next;
-
-      if (chain_ends) begin
-        slot_busy_q[cur_slot] <= 1'b0;
-      end
-      if (new_chain) begin
-        slot_busy_q[slot_free_q] <= 1'b1;
-      end
-
-      // A head that gets its line, or a successor woken with its line in,
-      // waits for its turn unless it starts in this cycle
-      if (grant_turn) begin
-        slot_ready_q[turn_slot] <= 1'b0;
-      end
-      if (arrive_head && !direct_start && !grant_arrive) begin
-        slot_ready_q[slot_q[line_entry]] <= 1'b1;
-      end
-      if (wake_ready && !grant_wake) begin
-        slot_ready_q[cur_slot] <= 1'b1;
-      end
-
-      if (load_grant) begin
-        turn_q <= grant_slot + 1'b1;
-      end else if (direct_start) begin
-        turn_q <= cur_slot + 1'b1;
-      end
-    end
-  end
+  hyd_port_turn #(
+      .Slots(Slots)
+  ) u_turn (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .free_slot_o  (free_slot),
+      .open_i       (new_chain),
+      .close_i      (chain_ends),
+      .close_slot_i (cur_slot),
+      .arrive_i     (arrive_head),
+      .arrive_slot_i(slot_q[line_entry]),
+      .wake_i       (wake_ready),
+      .wake_slot_i  (cur_slot),
+      .turn_valid_o (turn_any),
+      .turn_slot_o  (turn_slot),
+      .start_i      (start),
+      .start_slot_i (start_slot)
+  );
 
   // Entry updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -651,11 +586,6 @@ module hyd_port_rob #(
   endclocking
   default disable iff (!rst_ni);
 
-  initial begin
-    assert (Entries == (1 << IdxWidth))
-    else $error("hyd_port_rob: the turn pointer wraps only over a power-of-two entry count");
-  end
-
   // R handshake stability
   assert property (r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))
   else $error("hyd_port_rob: R changed before RREADY");
@@ -700,36 +630,14 @@ module hyd_port_rob #(
     end
   end
 
-  assert property (slot_busy_q == slot_has_entry)
+  assert property (u_turn.busy_q == slot_has_entry)
   else $error("hyd_port_rob: slot busy flags differ from the chains");
-  assert property (slot_ready_q == slot_has_ready)
+  assert property (u_turn.ready_q == slot_has_ready)
   else $error("hyd_port_rob: slot ready flags differ from the chain heads");
   assert property (&slot_heads_ok)
   else $error("hyd_port_rob: a chain without exactly one head");
-  assert property (new_chain |-> !slot_busy_q[slot_free_q])
-  else $error("hyd_port_rob: new chain in a busy slot");
-  assert property ($onehot0(turn_match))
-  else $error("hyd_port_rob: two ready heads in one slot");
-
-  // The first waiting slot from the turn pointer starts
-  logic turn_first;
-
-  always_comb begin
-    logic reached;
-    turn_first = 1'b1;
-    reached = 1'b0;
-    for (int unsigned distance = 0; distance < Slots; distance++) begin
-      logic [SlotWidth-1:0] slot;
-      slot = turn_q + SlotWidth'(distance);
-      reached |= slot == turn_slot;
-      if (!reached && slot_ready_q[slot]) begin
-        turn_first = 1'b0;
-      end
-    end
-  end
-
-  assert property (turn_any |-> turn_first && $onehot(turn_match))
-  else $error("hyd_port_rob: turn skipped a waiting chain");
+  assert property (turn_any |-> $onehot(turn_match))
+  else $error("hyd_port_rob: no single ready head in the turn slot");
   assert property (load_grant |-> valid_q[grant_idx] && !started_q[grant_idx])
   else $error("hyd_port_rob: started an entry that is not waiting");
   assert property (direct_start |-> !turn_any)
