@@ -1,6 +1,6 @@
-# Reorder buffer, MSHR, wait queue and arbiter proofs, read after the formal lists of the Makefile
+# Reorder buffer, R turn, MSHR, wait queue and arbiter proofs, read after the formal lists of the Makefile
 
-FORMAL_ADDED := rob mshr wait-queue rr-arb
+FORMAL_ADDED := rob turn mshr wait-queue rr-arb
 FORMAL_PROOFS += $(FORMAL_ADDED)
 FORMAL_BENCHES += $(FORMAL_ADDED)
 
@@ -14,6 +14,9 @@ FORMAL_SRC_mshr := rtl/common/hyd_pkg.sv rtl/common/hyd_macro_pkg.sv rtl/common/
 FORMAL_SRC_wait-queue := rtl/common/hyd_pkg.sv rtl/common/hyd_macro_pkg.sv \
   $(wildcard rtl/common/macros/fakeregfile_*.sv) rtl/common/hyd_ram_1r1w.sv rtl/slice/hyd_slice_pkg.sv \
   rtl/slice/hyd_wait_queue.sv
+
+FORMAL_SRC_turn := rtl/port/hyd_port_turn.sv
+FORMAL_TASKS_turn := four eight
 
 FORMAL_SRC_rr-arb := rtl/common/hyd_rr_arb.sv
 FORMAL_TASKS_rr-arb := four five

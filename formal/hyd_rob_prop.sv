@@ -1,4 +1,4 @@
-// Reorder buffer order and release properties
+// Reorder buffer order, release and turn properties
 module hyd_rob_prop #(
     parameter int unsigned Entries = 4,
     parameter int unsigned IdBits = 2,
@@ -45,6 +45,7 @@ module hyd_rob_prop #(
   // Beats owed per ID: every entry, plus the R queue and the RAM read behind it
   localparam int unsigned OwedWidth = $clog2((Entries + 5) * MaxBeats + 1) + 1;
   localparam int unsigned OffsetWidth = LineOffsetWidth;
+  localparam int unsigned LiveWidth = $clog2(Entries + 1) + 1;
 
   typedef logic [TokenWidth-1:0] token_t;
   typedef logic [OwedWidth-1:0] owed_t;
@@ -225,6 +226,7 @@ module hyd_rob_prop #(
   logic idle_ok;
   logic live_ok;
   logic release_ok;
+  logic [LiveWidth-1:0] lines_owed;
 
   always_comb begin
     no_beats_owed = 1'b1;
@@ -235,7 +237,6 @@ module hyd_rob_prop #(
   end
 
   // Entries taken and not yet given back, as the AR stage counts them
-  localparam int unsigned LiveWidth = $clog2(Entries + 1) + 1;
   logic [LiveWidth-1:0] live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,9 +259,118 @@ module hyd_rob_prop #(
   assign reuse_ok = !free_valid_o || !owed_q[free_idx_o];
   assign idle_ok = idle == (no_beats_owed && no_lines_owed);
   assign live_ok = live_q <= LiveWidth'(Entries) && (!idle || live_q == '0);
-  assign release_ok = !release_entry || live_q + LiveWidth'(line_valid_i) > LiveWidth'($countones(
-      owed_q
-  ));
+  assign lines_owed = LiveWidth'($countones(owed_q));
+  assign release_ok = !release_entry || live_q + LiveWidth'(line_valid_i) > lines_owed;
+
+  // Turns on R
+  //
+  // An entry waits for R once its line is in and every older entry of its ID
+  // has started. Its rivals are the entries that had not started when it began
+  // to wait. While it waits, the rivals of any other ID start at most one piece
+  // between them, no more than Entries - 1 pieces start in all, and the engine
+  // never sits idle. Later reads of another ID open chains of their own, which
+  // the second bound covers. Starts are taken from the engine's grant and its
+  // start from an arriving line.
+  localparam int unsigned WaitWidth = $clog2(2 * Entries + 1);
+
+  logic [Entries-1:0] started_now;
+  logic [Entries-1:0] unstarted_q;
+  logic [Entries-1:0][IdBits-1:0] entry_id_q;
+  logic [Entries-1:0][Entries-1:0] older_open_q;
+  logic [Entries-1:0] waiting;
+  logic [Entries-1:0] waiting_q;
+  logic [Entries-1:0][Entries-1:0] rivals_q;
+  logic [Entries-1:0][Entries-1:0] rivals;
+  logic [Entries-1:0][NumIds-1:0][1:0] passes_q;
+  logic [Entries-1:0][NumIds-1:0][1:0] passes;
+  logic [Entries-1:0][WaitWidth-1:0] waited_q;
+  logic [Entries-1:0][WaitWidth-1:0] waited;
+  logic engine_busy;
+  logic turn_ok;
+  logic bound_ok;
+  logic progress_ok;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      started_now[e] = (u_rob.load_grant && u_rob.grant_idx == IdxWidth'(e)) ||
+          (u_rob.direct_start && line_entry_i == IdxWidth'(e));
+    end
+  end
+
+  assign engine_busy = u_rob.eng_active_q;
+
+  always_comb begin
+    turn_ok  = 1'b1;
+    bound_ok = 1'b1;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      waiting[e] = unstarted_q[e] && !owed_q[e] && older_open_q[e] == '0;
+      rivals[e] = waiting_q[e] ? rivals_q[e] : unstarted_q;
+      rivals[e][e] = 1'b0;
+      waited[e] = waited_q[e];
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        passes[e][id] = passes_q[e][id];
+      end
+      for (int unsigned k = 0; k < Entries; k++) begin
+        if (started_now[k] && k != e) begin
+          waited[e] += 1'b1;
+          if (rivals[e][k]) begin
+            passes[e][entry_id_q[k]] += 1'b1;
+          end
+        end
+      end
+      if (waiting[e]) begin
+        for (int unsigned id = 0; id < NumIds; id++) begin
+          if (IdBits'(id) != entry_id_q[e] && passes[e][id] > 2'd1) begin
+            turn_ok = 1'b0;
+          end
+        end
+        if (waited[e] > WaitWidth'(Entries - 1)) begin
+          bound_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign progress_ok = engine_busy || !(|waiting) || (|started_now);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unstarted_q <= '0;
+      entry_id_q <= '0;
+      older_open_q <= '0;
+      waiting_q <= '0;
+      rivals_q <= '0;
+      passes_q <= '0;
+      waited_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (waiting[e] && !started_now[e]) begin
+          waiting_q[e] <= 1'b1;
+          rivals_q[e]  <= rivals[e] & ~started_now;
+          passes_q[e]  <= passes[e];
+          waited_q[e]  <= waited[e];
+        end else begin
+          waiting_q[e] <= 1'b0;
+          passes_q[e]  <= '0;
+          waited_q[e]  <= '0;
+        end
+        for (int unsigned k = 0; k < Entries; k++) begin
+          if (started_now[k]) begin
+            older_open_q[e][k] <= 1'b0;
+          end
+        end
+      end
+      unstarted_q <= unstarted_q & ~started_now;
+      if (alloc_i) begin
+        unstarted_q[free_idx_o] <= 1'b1;
+        entry_id_q[free_idx_o]  <= alloc_id_i;
+        for (int unsigned k = 0; k < Entries; k++) begin
+          older_open_q[free_idx_o][k] <= unstarted_q[k] && !started_now[k] &&
+              entry_id_q[k] == alloc_id_i;
+        end
+      end
+    end
+  end
 
   // Legal stimulus
   logic alloc_legal;
@@ -292,6 +402,9 @@ module hyd_rob_prop #(
       assert (idle_ok);
       assert (live_ok);
       assert (release_ok);
+      assert (turn_ok);
+      assert (bound_ok);
+      assert (progress_ok);
     end
   end
 `else
@@ -335,10 +448,34 @@ module hyd_rob_prop #(
     $error("idle %0b with beats owed %0b and lines owed %0b", idle, !no_beats_owed, !no_lines_owed);
   assert property (live_q <= LiveWidth'(Entries) && (!idle || live_q == '0))
   else $error("%0d entries taken and not given back, idle %0b", live_q, idle);
-  assert property (release_entry |-> live_q + LiveWidth'(line_valid_i) > LiveWidth'($countones(
-      owed_q
-  )))
+  assert property (release_entry |-> live_q + LiveWidth'(line_valid_i) > lines_owed)
   else $error("entry given back while every taken entry still owes its line");
+  assert property (turn_ok)
+  else $error("an ID started two pieces ahead of a waiting entry");
+  assert property (bound_ok)
+  else $error("more than %0d pieces started ahead of a waiting entry", Entries - 1);
+  assert property (progress_ok)
+  else $error("engine idle while an entry waits");
+
+  // How far the stimulus pushed the turn bounds
+  int unsigned most_waited;
+  int unsigned passed_waits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      most_waited  <= 0;
+      passed_waits <= 0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (waiting[e] && int'(waited[e]) > most_waited) begin
+          most_waited <= int'(waited[e]);
+        end
+        if (waiting[e] && started_now[e] && waited_q[e] != '0) begin
+          passed_waits <= passed_waits + 1;
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -163,6 +163,8 @@ module hyd_rob_tb;
       $error("reorder buffer not idle after the drain");
     end
     $display("%0d pieces, %0d lines in, %0d beats out", pieces, lines, pops);
+    $display("%0d waits passed by other pieces, at most %0d pieces ahead of one",
+             u_prop.passed_waits, u_prop.most_waited);
     $display("PASS rob_properties");
     $finish;
   end
