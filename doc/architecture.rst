@@ -218,7 +218,10 @@ the units beside the request path.
        line first, acknowledges on one lane per slice.
    * - ``hyd_port_rob``
      - ``rtl/port/hyd_port_rob.sv``
-     - Reorder buffer and R channel, the oldest ready entry first.
+     - Reorder buffer and R channel.
+   * - ``hyd_port_turn``
+     - ``rtl/port/hyd_port_turn.sv``
+     - Slots of the same-ID read chains and their turns on R.
    * - ``hyd_port_bresp``
      - ``rtl/port/hyd_port_bresp.sv``
      - Write tracking entries and the B channel.
@@ -361,12 +364,11 @@ first piece, so the later pieces of a long burst that wait for entries do not
 count against it.
 
 The count is a signed 10-bit register, and the room flag that drives
-ARREADY is registered beside it. The reorder buffer reports up to two freed
-entries per cycle, one closed by an arriving beat and one by a piece that
-finishes on R, each from a few gates, so the update is one add and one
-subtract. ARREADY is the AND of three flops (accept, the AR queue's free
-slot and the room flag), and no path runs from RREADY or the slices to
-ARREADY within the cycle.
+ARREADY is registered beside it. The reorder buffer frees at most one entry
+per cycle, when a piece's last beat moves into the R queue (its line is always
+in by then), so the update is one add and one subtract. ARREADY is the AND of
+three flops (accept, the AR queue's free slot and the room flag), and no path
+runs from RREADY or the slices to ARREADY within the cycle.
 
 Each AR and AW is stamped with the port's age count in its handshake cycle,
 and every line request of the burst carries the stamp. The count is 16 bits
@@ -386,21 +388,38 @@ A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
 A FIXED burst and a WRAP burst within one line are one piece each.
 
-Every read line piece owns a reorder entry from its request until its beats
-have left on R and both beats of its line have arrived. Line data goes into a
-1R1W RAM of two beats per entry. Flops hold the description of each piece,
-its arrival and error bits and a link to the next entry with the same ARID.
-An entry is ready when its first needed beat has arrived and its same-ID
-predecessor has drained. At each line boundary the engine starts the oldest
-ready entry and streams it to its end, so the beats of one piece are never
-split, and a line that hit is never passed by younger lines that became ready
-before it. Entries are allocated in AR order, so an age matrix with one bit
-per pair of entries, written at allocation, names the oldest ready entry
-without comparing stamps. When no entry is ready, an entry that becomes ready
-in the cycle the engine frees starts at once. A beat for the started entry
-bypasses the RAM in the cycle it arrives, and at a hand-over the first beat of
-the next entry is read ahead, so R does not idle between pieces. R leaves from
-a four-beat queue.
+Every read line piece owns a reorder entry from its request until its last
+beat has moved into the R queue. The slice returns the whole line in one
+cycle, and it is written into a 1R1W RAM of one line per entry. Flops hold the
+description of each piece, its arrival and error bits and a link to the next
+entry with the same ARID, so the entries of one ARID form a chain in AR order.
+An entry is ready when its line is in and its predecessor in the chain has
+drained, and the engine streams a started piece to its end, so the beats of
+one piece are never split.
+
+At each piece boundary the engine serves the chains round robin
+(``hyd_port_turn``). A chain takes one of 64 slots when its first entry is
+allocated and keeps it until its last entry drains, so its next entry
+inherits its place in the turn. A slot is marked ready while the chain's head
+entry has its line and has not started, and the engine starts the first ready
+slot at or after a turn pointer, which then moves past it. A chain that has
+just sent a piece therefore comes last, and a ready chain waits for at most
+one piece of every other chain. For example, a miss of ID 2 returns with 16
+same-ID hits queued behind it, and a hit of ID 9 becomes ready one cycle
+later. ID 2 sends one line, ID 9 sends its line, and then the rest of ID 2
+follows.
+
+The wait is bounded by chains, not by ARIDs. A chain whose last entry has
+drained gives its slot back, and a later read of the same ARID opens a new
+chain in whatever slot is free, which may lie ahead of a waiting chain. Every
+grant still moves the pointer towards the waiting chain, so it waits for
+fewer than 64 pieces in all.
+
+When no chain waits, a line that arrives for the head of a chain starts at
+once, and its first beat bypasses the RAM into the R queue. The other half of
+that line is kept in a register for the next cycle, and at a hand-over after
+such a beat the first beat of the next entry is read ahead, so R does not
+idle between pieces. R leaves from a four-beat queue.
 
 Same-ID reads of one line
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -410,18 +429,18 @@ finds no MSHR leaves for the wait queue while a later read of the line can hit
 once the line is filled. Reads with one ARID must return data in AR order, so
 the port keeps such reads in order itself. A read whose ARID has an older read
 outstanding to the same line is parked in its reorder entry and sent to its
-slice only once the first beat of that older read has arrived, which is when
-the slice has served it. Pieces of one burst never wait for each other.
+slice only once the line of that older read has arrived, which is when the
+slice has served it. Pieces of one burst never wait for each other.
 
 For every reorder entry the port keeps the hashed line and a tail bit, which
 marks the youngest read of its ARID and line. The splitter compares its piece
 with the tails in the same cycle as the window match, so the check adds no
 cycle to a hit. The entry of the piece sent in the cycle before is already
-written when the next piece compares, and a first beat that arrives in the
-compare cycle counts as arrived, so a read never parks on a read that has
-just been served. A match makes the new read the tail, and the read parks if
-the old tail has no beat yet. Parked reads of one line thus form a chain in AR
-order, each released by the first beat of the one before. A WRAP piece that
+written when the next piece compares, and a line that arrives in the compare
+cycle counts as arrived, so a read never parks on a read that has just been
+served. A match makes the new read the tail, and the read parks if the old
+tail has no line yet. Parked reads of one line thus form a chain in AR order,
+each released by the line of the one before. A WRAP piece that
 comes back to the first line of its burst takes over the wait of the first
 piece instead of waiting for it.
 
@@ -433,8 +452,7 @@ specification, because its ARID has an older read outstanding.
 
 For example, ARID 3 reads line A, which misses, then line A again, then line
 B. The second read of A parks on the first, the read of B goes to its slice
-at once, and the second read of A leaves when the first beat of the miss
-arrives. R returns the three in AR order.
+at once, and the second read of A leaves when the line of the miss arrives. R returns the three in AR order.
 
 Writes
 ~~~~~~
@@ -1171,9 +1189,9 @@ RAM.
      - 13 fakeregfile_32x46 per half
    * - reorder buffer
      - port
-     - 128 beats x 256 bits
+     - 64 lines x 512 bits
      - 1R1W
-     - 4 fakeregfile_128x64
+     - 8 fakeregfile_64x64
    * - read wait queue
      - bank
      - 256 x 71 bits (192 in the edge build)
@@ -1181,7 +1199,7 @@ RAM.
      - 4 fakeregfile_128x64
 
 In the reduced build the data array takes 16 fakeram7_128x64 per bank and the
-reorder buffer 6 fakeregfile_32x46. Its tag, state, MSHR and write-back arrays
+reorder buffer 12 fakeregfile_32x46. Its tag, state, MSHR and write-back arrays
 fall below 4,096 bits and become flops.
 
 The limit of 4,096 bits applies to each array on its own. The read queue of
@@ -1239,10 +1257,6 @@ arrays and are left out.
      - slice
      - 2 x 584 = 1,168 / same
      - Under the limit.
-   * - reorder buffer age matrix (``hyd_port_rob``)
-     - port
-     - 64 x 63 = 4,032 / same
-     - Under the limit. Every entry is compared in every cycle.
    * - same-ID tails (``hyd_port_park``)
      - port
      - 64 x 34 = 2,176 and 64 x 28 = 1,792 / same
