@@ -221,8 +221,10 @@ the units beside the request path.
        taking turns, acknowledges on one lane per slice.
    * - ``hyd_port_rob``
      - ``rtl/port/hyd_port_rob.sv``
-     - Reorder buffer, written a line at a time, and the R channel, which
-       takes ARID chains in turn.
+     - Reorder buffer and R channel.
+   * - ``hyd_port_turn``
+     - ``rtl/port/hyd_port_turn.sv``
+     - Slots of the same-ID read chains and their turns on R.
    * - ``hyd_port_bresp``
      - ``rtl/port/hyd_port_bresp.sv``
      - Write tracking entries and the B channel.
@@ -365,12 +367,11 @@ first piece, so the later pieces of a long burst that wait for entries do not
 count against it.
 
 The count is a signed 10-bit register, and the room flag that drives
-ARREADY is registered beside it. The reorder buffer reports up to two freed
-entries per cycle, one closed by an arriving beat and one by a piece that
-finishes on R, each from a few gates, so the update is one add and one
-subtract. ARREADY is the AND of three flops (accept, the AR queue's free
-slot and the room flag), and no path runs from RREADY or the slices to
-ARREADY within the cycle.
+ARREADY is registered beside it. The reorder buffer frees at most one entry
+per cycle, when a piece's last beat moves into the R queue (its line is always
+in by then), so the update is one add and one subtract. ARREADY is the AND of
+three flops (accept, the AR queue's free slot and the room flag), and no path
+runs from RREADY or the slices to ARREADY within the cycle.
 
 Each AR and AW is stamped with the port's age count in its handshake cycle,
 and every line request of the burst carries the stamp. Stamps decide which
@@ -392,32 +393,38 @@ A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
 A FIXED burst and a WRAP burst within one line are one piece each.
 
-Every read line piece owns a reorder entry from its request until its beats
-have left on R. The slice returns a whole line at a time (``hyd_rd_line_t``
-in ``hyd_pkg``, with the reorder tag, an error bit per beat and 512 data
-bits), and the buffer writes both beats at once into the two 256-bit halves
-of a 1R1W RAM of 64 lines. Flops hold the description of each piece, its
-arrival and error bits and a link to the next entry with the same ARID. An
-entry is ready when its line has arrived and its same-ID predecessor has
-drained.
+Every read line piece owns a reorder entry from its request until its last
+beat has moved into the R queue. The slice returns the whole line in one
+cycle, and it is written into a 1R1W RAM of one line per entry. Flops hold the
+description of each piece, its arrival and error bits and a link to the next
+entry with the same ARID, so the entries of one ARID form a chain in AR order.
+An entry is ready when its line is in and its predecessor in the chain has
+drained, and the engine streams a started piece to its end, so the beats of
+one piece are never split.
 
-The entries of one ARID form a chain, and the R engine takes the chains in
-turn. At each line boundary a chain that has sent a line waits until every
-other chain with a ready entry has sent one, and the chain's next entry
-inherits its predecessor's turn. Same-ID reads that a returning miss releases
-together are therefore one requester, and a read whose ARID has nothing older
-outstanding waits on R for at most one line of each other ARID with a line
-ready. We take turns by chain rather than by entry index, because with
-turns by index 16 same-ID hits queued in consecutive entries behind a miss
-each become their chain's head just as the pointer reaches them, and a new
-hit of another ARID waits for all 16 lines.
+At each piece boundary the engine serves the chains round robin
+(``hyd_port_turn``). A chain takes one of 64 slots when its first entry is
+allocated and keeps it until its last entry drains, so its next entry
+inherits its place in the turn. A slot is marked ready while the chain's head
+entry has its line and has not started, and the engine starts the first ready
+slot at or after a turn pointer, which then moves past it. A chain that has
+just sent a piece therefore comes last, and a ready chain waits for at most
+one piece of every other chain. For example, a miss of ID 2 returns with 16
+same-ID hits queued behind it, and a hit of ID 9 becomes ready one cycle
+later. ID 2 sends one line, ID 9 sends its line, and then the rest of ID 2
+follows.
 
-The engine streams the started entry to its end, so the beats of one piece
-are never split. When no entry is ready, an entry that becomes ready in the
-cycle the engine frees starts at once. A beat of the started entry bypasses
-the RAM in the cycle its line arrives, and at a hand-over the first beat of
-the next entry is read ahead, so R does not idle between pieces. R leaves
-from a four-beat queue.
+The wait is bounded by chains, not by ARIDs. A chain whose last entry has
+drained gives its slot back, and a later read of the same ARID opens a new
+chain in whatever slot is free, which may lie ahead of a waiting chain. Every
+grant still moves the pointer towards the waiting chain, so it waits for
+fewer than 64 pieces in all.
+
+When no chain waits, a line that arrives for the head of a chain starts at
+once, and its first beat bypasses the RAM into the R queue. The other half of
+that line is kept in a register for the next cycle, and at a hand-over after
+such a beat the first beat of the next entry is read ahead, so R does not
+idle between pieces. R leaves from a four-beat queue.
 
 Same-ID reads of one line
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -437,8 +444,8 @@ cycle to a hit. The entry of the piece sent in the cycle before is already
 written when the next piece compares, and a line that arrives in the compare
 cycle counts as arrived, so a read never parks on a read that has just been
 served. A match makes the new read the tail, and the read parks if the old
-tail's line has not arrived yet. Parked reads of one line thus form a chain in
-AR order, each released by the line of the one before. A WRAP piece that
+tail has no line yet. Parked reads of one line thus form a chain in AR order,
+each released by the line of the one before. A WRAP piece that
 comes back to the first line of its burst takes over the wait of the first
 piece instead of waiting for it.
 
@@ -1222,7 +1229,7 @@ RAM.
      - 13 fakeregfile_32x46 per half
    * - reorder buffer
      - port
-     - 64 lines x 512 bits in two 256-bit halves, written a line at a time
+     - 64 lines x 512 bits
      - 1R1W
      - 8 fakeregfile_64x64
    * - read wait queue
@@ -1231,11 +1238,10 @@ RAM.
      - 1R1W
      - 4 fakeregfile_128x64
 
-The macro counts are what the wrapper's rule picks for these shapes. Two sub-
-banks give a bank 64 data and 32 tag macros, as many as before the split. In
-the reduced build the data array of a sub-bank takes 24 fakeram7_64x25, and
-the tag, state, MSHR and write-back arrays fall below 4,096 bits and become
-flops.
+Two sub-banks give a bank 64 data and 32 tag macros, as many as before the
+split. In the reduced build the reorder buffer takes 12 fakeregfile_32x46,
+and the tag, state, MSHR and write-back arrays fall below 4,096 bits and
+become flops.
 
 The limit of 4,096 bits applies to each array on its own. The hit queue of
 one port and bank (4 x 536 bits, 2,144 bits) stays in flops, although the
