@@ -244,11 +244,13 @@ AR order, and a piece is ready once its line has arrived from the slice and
 the pieces ahead of it in its chain have been sent. At each piece boundary a
 chain that has just sent a piece waits until every other chain with a ready
 piece has sent one, and the chain's next piece keeps that place in the turn
-rather than starting a new one. While a ready piece waits, no other ARID
-sends more than one piece ahead of it. A read whose ARID has nothing older
-outstanding on the port therefore waits on R for at most one piece of each
-other ARID with a piece ready, and never for the rest of another burst or for
-a run of same-ID reads that a returning miss releases together. A piece is
+rather than starting a new one. While a ready piece waits, no other chain
+sends more than one piece ahead of it. A chain ends when its last piece has
+been sent, and a later read of that ARID starts a new chain, which counts as
+another chain. A read whose ARID has nothing older outstanding on the port
+therefore waits on R for at most one piece of each other chain, and never for
+the rest of another burst or for a run of same-ID reads that a returning miss
+releases together. A piece is
 at most two beats for a full-width read, but up to 16 beats for a FIXED burst and up
 to 64 for a narrow INCR burst.
 
