@@ -66,7 +66,6 @@ module hyd_ram_1p #(
     logic [WideAddrWidth-1:0] wide_addr;
     logic [MacroAddrWidth-1:0] local_addr;
     logic [RowWidth-1:0] row_addr;
-    logic [RowWidth-1:0] row_q;
     logic [MaskWidth-1:0][PaddedWidth-1:0] group_wdata;
     logic [Rows-1:0][MaskWidth-1:0] tile_enable;
     logic [Rows-1:0][MaskWidth-1:0][Columns-1:0][MacroWidth-1:0] tile_rdata;
@@ -202,14 +201,20 @@ module hyd_ram_1p #(
       end
     end
 
-    // Read row select
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        row_q <= row_addr;
-      end
-    end
+    // Read row select, none for a single row
+    if (Rows > 1) begin : gen_row_select
+      logic [RowWidth-1:0] row_q;
 
-    assign row_rdata = tile_rdata[row_q];
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          row_q <= row_addr;
+        end
+      end
+
+      assign row_rdata = tile_rdata[row_q];
+    end else begin : gen_one_row_select
+      assign row_rdata = tile_rdata[0];
+    end
 
     always_comb begin
       for (int unsigned group = 0; group < MaskWidth; group++) begin

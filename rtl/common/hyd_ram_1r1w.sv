@@ -70,7 +70,6 @@ module hyd_ram_1r1w #(
     logic [MacroAddrWidth-1:0] local_waddr;
     logic [RowWidth-1:0] read_row;
     logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] row_q;
     logic [PaddedWidth-1:0] padded_wdata;
     logic [PaddedWidth-1:0] padded_wmask;
     logic [Rows-1:0] tile_read;
@@ -154,15 +153,21 @@ module hyd_ram_1r1w #(
       end
     end
 
-    // Read row select
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        row_q <= read_row;
-      end
-    end
+    // Read row select, none for a single row
+    if (Rows > 1) begin : gen_row_select
+      logic [RowWidth-1:0] row_q;
 
-    assign row_rdata = tile_rdata[row_q];
-    assign rdata_o   = row_rdata[Width-1:0];
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          row_q <= read_row;
+        end
+      end
+
+      assign row_rdata = tile_rdata[row_q];
+    end else begin : gen_one_row_select
+      assign row_rdata = tile_rdata[0];
+    end
+    assign rdata_o = row_rdata[Width-1:0];
   end
 
 `ifndef SYNTHESIS
