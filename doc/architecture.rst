@@ -165,7 +165,7 @@ the units beside the request path.
        parity, compare, outcome, dirty decision, tag and state writes at S2.
    * - ``hyd_tag_arrays``
      - ``rtl/slice/hyd_tag_arrays.sv``
-     - Tag RAM and line-state array of one bank.
+     - Tag RAM of one bank in two sub-banks, and its line-state array.
    * - ``hyd_fill_victim``
      - ``rtl/slice/hyd_fill_victim.sv``
      - Install decision of a fill pass. Allowed ways, dirty or written
@@ -182,8 +182,8 @@ the units beside the request path.
        write-back buffer, read responses and window events.
    * - ``hyd_data_array``
      - ``rtl/common/hyd_data_array.sv``
-     - Data array of one bank with the SECDED encoders and decoders, poison
-       and error injection.
+     - Data array of one bank in two sub-banks, with the SECDED encoders of
+       each sub-bank, one set of decoders, poison and error injection.
    * - ``hyd_mshr_file``
      - ``rtl/slice/hyd_mshr_file.sv``
      - 32 MSHRs. CAM, allocation and merge, fill reads, copies from the
@@ -588,12 +588,14 @@ Each operation type uses the bank's RAMs in fixed stages.
      - none
      - S0
 
-The tag RAM and the data array have one port, and the line-state array has
-one read and one write port. No lookup therefore issues while a fill pass is
-in S2. Nothing that uses the data array at S2 issues while a fill pass is in
-S1 or a partial write is in S2, and no fill pass issues while a partial write
-is in S1. Initialization writes the line state at S0, so it waits while
-another operation is in S2.
+The tag RAM and the data array have one port in each of their two
+sub-banks (see RAMs below), and the line-state array has one read and one
+write port. The issue stage reserves the tag RAM and the data array for the
+whole bank, so no lookup issues while a fill pass is in S2. Nothing that
+uses the data array at S2 issues while a fill pass is in S1 or a partial
+write is in S2, and no fill pass issues while a partial write is in S1.
+Initialization writes the line state at S0, so it waits while another
+operation is in S2.
 
 Fill passes, walker visits and writes that may be written through reserve a
 write-back buffer entry at issue. A write reserves one during a FLUSH_ALL,
@@ -1126,6 +1128,21 @@ fakeregfile macros take a bit mask. Smaller arrays become flops inside the
 wrapper. The simulation models of the macros are the project's own, and
 ``HYD_BEHAVIORAL_RAM`` replaces every macro with a plain array.
 
+Each bank's tag RAM and data array are split into two sub-banks by bit 1 of
+the hashed set index, the set bit above the bank bit (``sub_bank`` in the
+slice package), so each sub-bank holds half of the bank's sets. A sub-bank
+has its own address, enables and write data and takes one access per cycle
+at the stages of the table in Banks and issue. An S0 lookup in one sub-bank
+can share a cycle with the S2 tag write of a fill pass in the other, and an
+S2 data read in one with an S3 install or an S4 merge write in the other.
+The line-state array is not split. Only one operation per bank is in S2, so
+at most one sub-bank of the data array is read in a cycle, and one set of
+SECDED decoders behind a sub-bank select serves both. The encoders are per
+sub-bank, because both can be written in one cycle, and an armed error goes
+into the write of sub-bank 0 when both are written. Assertions in
+``hyd_tag_arrays`` and ``hyd_data_pipe`` fire when two accesses meet on one
+sub-bank in one cycle.
+
 Every array in the table below is over the limit and is read one entry at a
 time by address, in a pipeline stage that has room for the read cycle of a
 RAM.
@@ -1139,16 +1156,16 @@ RAM.
      - Wrapper
      - Macros (array and edge build)
    * - data
-     - bank
-     - 8,192 x 576 bits (eight 72-bit words), a write enable per word
+     - sub-bank (two per bank)
+     - 4,096 x 576 bits (eight 72-bit words), a write enable per word
      - one port
-     - 64 fakeram7_2048x39
+     - 32 fakeram7_2048x39
    * - tags
-     - bank
-     - 512 x 16 ways x 23 bits (tag and parity, 24 bits in the edge build),
+     - sub-bank (two per bank)
+     - 256 x 16 ways x 23 bits (tag and parity, 24 bits in the edge build),
        a write enable per way
      - one port
-     - 32 fakeram7_256x32
+     - 16 fakeram7_256x32
    * - line state
      - bank
      - 512 x 16 ways x 10 bits (valid, dirty, stash, owner, RRIP, parity)
@@ -1180,9 +1197,10 @@ RAM.
      - 1R1W
      - 4 fakeregfile_128x64
 
-In the reduced build the data array takes 16 fakeram7_128x64 per bank and the
-reorder buffer 6 fakeregfile_32x46. Its tag, state, MSHR and write-back arrays
-fall below 4,096 bits and become flops.
+In the reduced build a data sub-bank (64 x 576 bits) takes 24
+fakeram7_64x25, 48 per bank, because a 128-word macro would be half empty,
+and the reorder buffer takes 6 fakeregfile_32x46. Its tag, state, MSHR and
+write-back arrays fall below 4,096 bits and become flops.
 
 The limit of 4,096 bits applies to each array on its own. The read queue of
 one port and bank (4 x 536 bits, 2,144 bits) stays in flops, although the

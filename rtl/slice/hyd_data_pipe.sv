@@ -3,8 +3,10 @@
 // S2 reads or writes the data array, S3 sees the corrected line, installs a
 // fill and hands victims, cleaned lines and written-through lines to the
 // write-back buffer, and S4 returns a read or writes the merged words of a
-// partial write. Window events of hits and installs leave at S4; an event that
-// must wait for a write's B leaves at S3 with that write.
+// partial write. Each stage's access goes to the sub-bank of its set, and the
+// two sub-banks take one access each per cycle. Window events of hits and
+// installs leave at S4; an event that must wait for a write's B leaves at S3
+// with that write.
 module hyd_data_pipe
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -41,14 +43,20 @@ module hyd_data_pipe
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned SetBits = $clog2(Cfg.SetsPerSlice);
   localparam int unsigned BankSetBits = SetBits - 1;
-  localparam int unsigned DataIndexBits = BankSetBits + WayBits;
+  localparam int unsigned SubBankBits = $clog2(SubBanks);
+  localparam int unsigned SubIndexBits = BankSetBits - SubBankBits + WayBits;
 
   function automatic logic [SetIdxWidth-1:0] slice_set(logic [LineAddrWidth-1:0] line);
     return SetIdxWidth'(line[SliceBits+:SetBits]);
   endfunction
 
-  function automatic logic [DataIndexBits-1:0] line_index(hyd_stage_t stage);
-    return {BankSetBits'(stage.set), WayBits'(stage.way)};
+  // The low bits of the bank set pick the sub-bank, the rest and the way the line in it
+  function automatic logic [SubBankBits-1:0] stage_sub_bank(hyd_stage_t stage);
+    return stage.set[SubBankBits-1:0];
+  endfunction
+
+  function automatic logic [SubIndexBits-1:0] line_index(hyd_stage_t stage);
+    return {(BankSetBits - SubBankBits)'(stage.set >> SubBankBits), WayBits'(stage.way)};
   endfunction
 
   hyd_stage_t s3_q;
@@ -61,53 +69,80 @@ module hyd_data_pipe
   logic [WordsPerLine-1:0] s4_poison_q;
   logic s4_err_q;
 
-  logic data_req;
-  logic data_we;
-  logic [DataIndexBits-1:0] data_index;
-  logic [WordsPerLine-1:0] data_word_we;
-  logic [LineDataWidth-1:0] data_wdata;
-  logic [WordsPerLine-1:0] data_wpoison;
-  logic [1:0] data_inject;
-  logic [LineDataWidth-1:0] data_rdata;
-  logic [WordsPerLine-1:0] data_rsingle;
-  logic [WordsPerLine-1:0] data_rdouble;
   logic s2_data_read;
   logic s2_data_write;
   logic s3_data_write;
   logic s4_data_write;
+  logic [WordsPerLine-1:0] s2_word_we;
+  logic [SubBanks-1:0] s2_access;
+  logic [SubBanks-1:0] s3_access;
+  logic [SubBanks-1:0] s4_access;
+  logic [SubBanks-1:0] data_req;
+  logic [SubBanks-1:0] data_we;
+  logic [SubBanks-1:0][SubIndexBits-1:0] data_index;
+  logic [SubBanks-1:0][WordsPerLine-1:0] data_word_we;
+  logic [SubBanks-1:0][LineDataWidth-1:0] data_wdata;
+  logic [SubBanks-1:0][WordsPerLine-1:0] data_wpoison;
+  logic [SubBanks-1:0][1:0] data_inject;
+  logic inject_taken;
+  logic [LineDataWidth-1:0] data_rdata;
+  logic [WordsPerLine-1:0] data_rsingle;
+  logic [WordsPerLine-1:0] data_rdouble;
   logic [LineDataWidth-1:0] merged_data;
   logic [WordsPerLine-1:0] merged_word_we;
   logic [WordsPerLine-1:0] merged_poison;
 
-  // Data array, one access a cycle by the issue reservation
+  // Data array accesses of the three stages
   assign s2_data_read  = s2_i.valid && s2_i.data_read;
   assign s2_data_write = s2_i.valid && s2_i.data_write;
   assign s3_data_write = s3_q.valid && s3_q.install;
   assign s4_data_write = s4_q.valid && s4_q.merge_write;
 
   always_comb begin
-    data_req = s2_data_read || s2_data_write || s3_data_write || s4_data_write;
-    data_we = s2_data_write || s3_data_write || s4_data_write;
-    data_index = line_index(s2_i);
-    data_word_we = '0;
-    data_wdata = s2_data_i;
-    data_wpoison = '0;
-    if (s2_data_write) begin
-      for (int unsigned word = 0; word < WordsPerLine; word++) begin
-        data_word_we[word] = |s2_mask_i[word*8+:8];
-      end
-    end else if (s3_data_write) begin
-      data_index   = line_index(s3_q);
-      data_word_we = '1;
-      data_wdata   = s3_data_q;
-      data_wpoison = s3_poison_q;
-    end else if (s4_data_write) begin
-      data_index   = line_index(s4_q);
-      data_word_we = s4_word_we_q;
-      data_wdata   = s4_data_q;
-      data_wpoison = s4_poison_q;
+    for (int unsigned word = 0; word < WordsPerLine; word++) begin
+      s2_word_we[word] = |s2_mask_i[word*8+:8];
     end
-    data_inject = data_we ? inject_data_i : 2'd0;
+  end
+
+  // Sub-bank ports, one access each a cycle by the issue reservation
+  always_comb begin
+    for (int unsigned sub = 0; sub < SubBanks; sub++) begin
+      s2_access[sub] = (s2_data_read || s2_data_write) &&
+          (stage_sub_bank(s2_i) == SubBankBits'(sub));
+      s3_access[sub] = s3_data_write && (stage_sub_bank(s3_q) == SubBankBits'(sub));
+      s4_access[sub] = s4_data_write && (stage_sub_bank(s4_q) == SubBankBits'(sub));
+      data_req[sub] = s2_access[sub] || s3_access[sub] || s4_access[sub];
+      data_we[sub] = (s2_access[sub] && s2_data_write) || s3_access[sub] || s4_access[sub];
+      data_index[sub] = line_index(s2_i);
+      data_word_we[sub] = '0;
+      data_wdata[sub] = s2_data_i;
+      data_wpoison[sub] = '0;
+      if (s2_access[sub]) begin
+        data_word_we[sub] = s2_data_write ? s2_word_we : '0;
+      end else if (s3_access[sub]) begin
+        data_index[sub]   = line_index(s3_q);
+        data_word_we[sub] = '1;
+        data_wdata[sub]   = s3_data_q;
+        data_wpoison[sub] = s3_poison_q;
+      end else if (s4_access[sub]) begin
+        data_index[sub]   = line_index(s4_q);
+        data_word_we[sub] = s4_word_we_q;
+        data_wdata[sub]   = s4_data_q;
+        data_wpoison[sub] = s4_poison_q;
+      end
+    end
+  end
+
+  // An armed error goes into one write only, the lowest sub-bank's
+  always_comb begin
+    inject_taken = 1'b0;
+    for (int unsigned sub = 0; sub < SubBanks; sub++) begin
+      data_inject[sub] = 2'd0;
+      if (data_we[sub] && !inject_taken) begin
+        data_inject[sub] = inject_data_i;
+        inject_taken = 1'b1;
+      end
+    end
   end
 
   // Whether the array is written in this cycle, from a flop, for the error
@@ -126,7 +161,8 @@ module hyd_data_pipe
   assign data_write_o = data_write_q;
 
   hyd_data_array #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .SubBanks(SubBanks)
   ) u_data_array (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -243,13 +279,17 @@ module hyd_data_pipe
   endclocking
   default disable iff (!rst_ni);
 
-  assert property ($onehot0({s2_data_read || s2_data_write, s3_data_write, s4_data_write}))
-  else $error("hyd_data_pipe: data array used twice in one cycle");
+  for (genvar sub = 0; sub < SubBanks; sub++) begin : gen_sub_bank_check
+    assert property ($onehot0({s2_access[sub], s3_access[sub], s4_access[sub]}))
+    else $error("hyd_data_pipe: data sub-bank %0d used twice in one cycle", sub);
+  end
+  assert property (s2_i.valid |-> stage_sub_bank(s2_i) == sub_bank(Cfg, s2_i.line))
+  else $error("hyd_data_pipe: S2 set and line name different sub-banks");
   assert property (s3_q.valid |-> $onehot0({s3_q.victim_wb, s3_q.write_through, s3_q.wt_hit}))
   else $error("hyd_data_pipe: two lines for the write-back buffer in one pass");
   assert property (wbb_write_o |-> wbb_pass_end_o)
   else $error("hyd_data_pipe: write-back line without a reserved entry");
-  assert property (data_write_q == data_we)
+  assert property (data_write_q == (data_we != '0))
   else $error("hyd_data_pipe: registered array write differs from the write");
   assert property (s3_q.valid && s3_q.wt_hit |-> s3_q.merge_write || s3_q.data_write)
   else $error("hyd_data_pipe: written-through hit without data");

@@ -1,8 +1,11 @@
 // Tag RAM and line-state array of one bank
 //
-// Lookups read both at S0. Fill passes write a tag at S2 and every operation
-// writes its line state at S2, except initialization, which clears a whole set
-// at S0. The issue stage keeps an S2 tag write away from S0 reads.
+// The tag RAM is split into two sub-banks by bit 0 of the bank set, which is the
+// line bit that hyd_slice_pkg::sub_bank picks. Each sub-bank has its own address,
+// enable and write data, so an S0 lookup or initialization in one sub-bank can
+// share a cycle with a fill pass's S2 tag write in the other. The line state stays
+// one 1R1W array per bank: lookups read it at S0, operations write it at S2, and
+// initialization clears a whole set at S0.
 module hyd_tag_arrays
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -29,55 +32,91 @@ module hyd_tag_arrays
   localparam int unsigned NumWays = Cfg.NumWays;
   localparam int unsigned BankSets = Cfg.SetsPerSlice / 2;
   localparam int unsigned BankSetBits = $clog2(BankSets);
+  localparam int unsigned SubBankBits = $clog2(SubBanks);
+  localparam int unsigned SubBankSets = BankSets / SubBanks;
+  localparam int unsigned SubBankSetBits = $clog2(SubBankSets);
   localparam int unsigned TagEntryWidth = tag_bits(Cfg) + 1;
   localparam int unsigned StateWidth = $bits(hyd_way_state_t);
 
-  logic tag_req;
-  logic tag_we;
-  logic [BankSetBits-1:0] tag_addr;
-  logic [NumWays-1:0] tag_wmask;
-  logic [NumWays-1:0][TagEntryWidth-1:0] tag_wdata;
+  logic s0_access;
+  logic [SubBankBits-1:0] s0_sub_bank;
+  logic [SubBankBits-1:0] s2_sub_bank;
+  logic [NumWays-1:0] fill_wmask;
+  logic [NumWays-1:0][TagEntryWidth-1:0] fill_wdata;
+  logic [SubBanks-1:0] s0_select;
+  logic [SubBanks-1:0] s2_select;
+  logic [SubBanks-1:0] tag_req;
+  logic [SubBanks-1:0] tag_we;
+  logic [SubBanks-1:0][SubBankSetBits-1:0] tag_addr;
+  logic [SubBanks-1:0][NumWays-1:0] tag_wmask;
+  logic [SubBanks-1:0][NumWays-1:0][TagEntryWidth-1:0] tag_wdata;
+  logic [SubBanks-1:0][NumWays-1:0][TagEntryWidth-1:0] tag_rdata;
+  logic [SubBankBits-1:0] read_sub_bank_q;
   logic state_we;
   logic [BankSetBits-1:0] state_waddr;
   logic [NumWays-1:0] state_wmask;
   hyd_way_state_t [NumWays-1:0] state_wdata;
   hyd_way_state_t cleared;
 
-  // Tag RAM; an injected error flips one or two bits of the written entry
+  // Sub-bank of each access
+  assign s0_access   = lookup_i || init_i;
+  assign s0_sub_bank = set_i[SubBankBits-1:0];
+  assign s2_sub_bank = write_set_i[SubBankBits-1:0];
+
+  // Fill entry; an injected error flips one or two bits of it
   always_comb begin
-    tag_req = lookup_i || init_i || tag_we_i;
-    tag_we = init_i || tag_we_i;
-    tag_addr = tag_we_i ? write_set_i : set_i;
-    tag_wmask = '1;
-    tag_wdata = '0;
-    if (tag_we_i) begin
-      tag_wmask = '0;
-      tag_wmask[tag_way_i] = 1'b1;
-      for (int unsigned way = 0; way < NumWays; way++) begin
-        tag_wdata[way] = tag_entry_i;
-        if (inject_i != 2'd0) begin
-          tag_wdata[way][0] = ~tag_entry_i[0];
-        end
-        if (inject_i == 2'd2) begin
-          tag_wdata[way][1] = ~tag_entry_i[1];
-        end
+    fill_wmask = '0;
+    fill_wmask[tag_way_i] = 1'b1;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      fill_wdata[way] = tag_entry_i;
+      if (inject_i != 2'd0) begin
+        fill_wdata[way][0] = ~tag_entry_i[0];
+      end
+      if (inject_i == 2'd2) begin
+        fill_wdata[way][1] = ~tag_entry_i[1];
       end
     end
   end
 
-  hyd_ram_1p #(
-      .Depth(BankSets),
-      .Width(NumWays * TagEntryWidth),
-      .MaskWidth(NumWays)
-  ) u_tag_ram (
-      .clk_i  (clk_i),
-      .req_i  (tag_req),
-      .we_i   (tag_we),
-      .addr_i (tag_addr),
-      .wmask_i(tag_wmask),
-      .wdata_i(tag_wdata),
-      .rdata_o(tag_o)
-  );
+  // Sub-bank ports: the S2 tag write or the S0 read or set clear
+  always_comb begin
+    for (int unsigned sub = 0; sub < SubBanks; sub++) begin
+      s0_select[sub] = s0_access && (s0_sub_bank == SubBankBits'(sub));
+      s2_select[sub] = tag_we_i && (s2_sub_bank == SubBankBits'(sub));
+      tag_req[sub] = s0_select[sub] || s2_select[sub];
+      tag_we[sub] = s2_select[sub] || (s0_select[sub] && init_i);
+      tag_addr[sub] = s2_select[sub] ? SubBankSetBits'(write_set_i >> SubBankBits) :
+          SubBankSetBits'(set_i >> SubBankBits);
+      tag_wmask[sub] = s2_select[sub] ? fill_wmask : '1;
+      tag_wdata[sub] = s2_select[sub] ? fill_wdata : '0;
+    end
+  end
+
+  for (genvar sub = 0; sub < SubBanks; sub++) begin : gen_sub_bank
+    hyd_ram_1p #(
+        .Depth(SubBankSets),
+        .Width(NumWays * TagEntryWidth),
+        .MaskWidth(NumWays)
+    ) u_tag_ram (
+        .clk_i  (clk_i),
+        .req_i  (tag_req[sub]),
+        .we_i   (tag_we[sub]),
+        .addr_i (tag_addr[sub]),
+        .wmask_i(tag_wmask[sub]),
+        .wdata_i(tag_wdata[sub]),
+        .rdata_o(tag_rdata[sub])
+    );
+  end
+
+  // S1 takes the tags of the sub-bank that S0 read. Like the RAM wrapper's row
+  // select, this flop has no reset, because S1 reads it only after a lookup.
+  always_ff @(posedge clk_i) begin
+    if (lookup_i) begin
+      read_sub_bank_q <= s0_sub_bank;
+    end
+  end
+
+  assign tag_o = tag_rdata[read_sub_bank_q];
 
   // Line state
   always_comb begin
@@ -114,8 +153,12 @@ module hyd_tag_arrays
   endclocking
   default disable iff (!rst_ni);
 
-  assert property (tag_we_i |-> !lookup_i && !init_i)
-  else $error("hyd_tag_arrays: tag RAM used twice in one cycle");
+  for (genvar sub = 0; sub < SubBanks; sub++) begin : gen_sub_bank_check
+    assert property (!(s0_select[sub] && s2_select[sub]))
+    else $error("hyd_tag_arrays: tag sub-bank %0d used twice in one cycle", sub);
+  end
+  assert property (lookup_i |-> !init_i)
+  else $error("hyd_tag_arrays: lookup and initialization in one cycle");
   assert property (state_we_i |-> !init_i)
   else $error("hyd_tag_arrays: state write port used twice in one cycle");
 `endif

@@ -738,6 +738,8 @@ module hyd_tag_pipe
   else $error("hyd_tag_pipe: walker pass matched an MSHR");
   assert property (s1_cam_line_q == s1_q.line)
   else $error("hyd_tag_pipe: CAM copy of the S1 line differs from the S1 register");
+  assert property (s0_i.valid |-> 1'(bank_set(s0_i.line)) == sub_bank(Cfg, s0_i.line))
+  else $error("hyd_tag_pipe: tag sub-bank differs from the sub-bank of the line");
 `endif
 
 endmodule
