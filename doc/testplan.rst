@@ -5,8 +5,10 @@ We verify the cache at the top level against one transaction-level reference
 model, written from the interface specification without reading the RTL.
 Six units also get a testbench of their own: the requester port, the
 crossbar, the slice, the throttle and maintenance units, the memory port and
-the registers. Expected values always come from the reference
-model or an independent calculation, never from the design.
+the registers. A small testbench of the tag and data arrays drives both of
+their sub-banks in one cycle, which the slice does not do while issue
+reserves the arrays for a whole bank. Expected values always come from the
+reference model or an independent calculation, never from the design.
 
 Testbench
 ---------
