@@ -168,7 +168,7 @@ the units beside the request path.
        parity, compare, outcome, dirty decision, tag and state writes at S2.
    * - ``hyd_tag_arrays``
      - ``rtl/slice/hyd_tag_arrays.sv``
-     - Tag RAM (two sub-banks) and line-state array of one bank.
+     - Tag RAM of one bank in two sub-banks, and its line-state array.
    * - ``hyd_fill_victim``
      - ``rtl/slice/hyd_fill_victim.sv``
      - Install decision of a fill pass. Allowed ways, dirty or written
@@ -185,8 +185,8 @@ the units beside the request path.
        write-back buffer, read responses and window events.
    * - ``hyd_data_array``
      - ``rtl/common/hyd_data_array.sv``
-     - Data array of one bank in two sub-banks, with the SECDED encoders
-       and decoders, poison and error injection.
+     - Data array of one bank in two sub-banks, with the SECDED encoders of
+       each sub-bank, one set of decoders, poison and error injection.
    * - ``hyd_mshr_file``
      - ``rtl/slice/hyd_mshr_file.sv``
      - 32 MSHRs. CAM, allocation and merge, fill reads, copies from the
@@ -1184,6 +1184,21 @@ fakeregfile macros take a bit mask. Smaller arrays become flops inside the
 wrapper. The simulation models of the macros are the project's own, and
 ``HYD_BEHAVIORAL_RAM`` replaces every macro with a plain array.
 
+Each bank's tag RAM and data array are split into two sub-banks by bit 1 of
+the hashed set index, the set bit above the bank bit (``sub_bank`` in the
+slice package), so each sub-bank holds half of the bank's sets. A sub-bank
+has its own address, enables and write data and takes one access per cycle
+at the stages of the table in Banks and issue. An S0 lookup in one sub-bank
+can share a cycle with the S2 tag write of a fill pass in the other, and an
+S2 data read in one with an S3 install or an S4 merge write in the other.
+The line-state array is not split. Only one operation per bank is in S2, so
+at most one sub-bank of the data array is read in a cycle, and one set of
+SECDED decoders behind a sub-bank select serves both. The encoders are per
+sub-bank, because both can be written in one cycle, and an armed error goes
+into the write of sub-bank 0 when both are written. Assertions in
+``hyd_tag_arrays`` and ``hyd_data_pipe`` fire when two accesses meet on one
+sub-bank in one cycle.
+
 Every array in the table below is over the limit and is read one entry at a
 time by address, in a pipeline stage that has room for the read cycle of a
 RAM.
@@ -1197,12 +1212,12 @@ RAM.
      - Wrapper
      - Macros (array and edge build)
    * - data
-     - sub-bank
+     - sub-bank (two per bank)
      - 4,096 x 576 bits (eight 72-bit words), a write enable per word
      - one port
      - 32 fakeram7_2048x39
    * - tags
-     - sub-bank
+     - sub-bank (two per bank)
      - 256 x 16 ways x 23 bits (tag and parity, 24 bits in the edge build),
        a write enable per way
      - one port
@@ -1239,9 +1254,10 @@ RAM.
      - 4 fakeregfile_128x64
 
 Two sub-banks give a bank 64 data and 32 tag macros, as many as before the
-split. In the reduced build the reorder buffer takes 12 fakeregfile_32x46,
-and the tag, state, MSHR and write-back arrays fall below 4,096 bits and
-become flops.
+split. In the reduced build a data sub-bank (64 x 576 bits) takes 24
+fakeram7_64x25, 48 per bank, because a 128-word macro would be half empty,
+and the reorder buffer takes 12 fakeregfile_32x46. Its tag, state, MSHR and
+write-back arrays fall below 4,096 bits and become flops.
 
 The limit of 4,096 bits applies to each array on its own. The hit queue of
 one port and bank (4 x 536 bits, 2,144 bits) stays in flops, although the
