@@ -25,14 +25,23 @@ module hyd_fifo #(
   logic push_accepted;
   logic pop_accepted;
 
-  assign full_o = (count_q == CountWidth'(Depth));
+  assign full_o  = (count_q == CountWidth'(Depth));
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
-  assign data_o = storage_q[read_ptr_q];
+
+  // Head by compare, so a depth that is not a power of two reads no entry past the end
+  always_comb begin
+    data_o = storage_q[0];
+    for (int unsigned entry = 1; entry < Depth; entry++) begin
+      if (read_ptr_q == PtrWidth'(entry)) begin
+        data_o = storage_q[entry];
+      end
+    end
+  end
 
   // A push into a full FIFO is taken only together with a pop
   assign push_accepted = push_i && (!full_o || pop_i);
-  assign pop_accepted = pop_i && !empty_o;
+  assign pop_accepted  = pop_i && !empty_o;
 
   // Pointers and count
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -372,10 +372,17 @@ module hyd_mshr_file
   logic [RobIdxWidth-1:0] rsp_tag_q;
   logic rsp_err_q;
 
+  // Credit flags padded to every port code, so a slot's port never indexes past them
+  logic [(1<<PortIdWidth)-1:0] rsp_credit_ok;
+
   always_comb begin
+    rsp_credit_ok = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      rsp_credit_ok[port] = rsp_credit_q[port] != '0;
+    end
     for (int unsigned i = 0; i < NumMshrs; i++) begin
       for (int unsigned slot = 0; slot < NumReadSlots; slot++) begin
-        slot_ready[i][slot] = slot_valid_q[i][slot] && (rsp_credit_q[slot_port_q[i][slot]] != '0);
+        slot_ready[i][slot] = slot_valid_q[i][slot] && rsp_credit_ok[slot_port_q[i][slot]];
       end
       rsp_cand[i] = valid_q[i] && responding_q[i] && (|slot_ready[i]);
     end
@@ -400,11 +407,19 @@ module hyd_mshr_file
   assign rsp_fire = rsp_want && (pass_read == '0);
   assign rsp_blocked = rsp_want && (pass_read != '0);
 
+  // First ready slot of the chosen MSHR, with its port and tag picked in the same loop
+  logic [PortIdWidth-1:0] rsp_slot_port;
+  logic [RobIdxWidth-1:0] rsp_slot_tag;
+
   always_comb begin
     rsp_slot = '0;
+    rsp_slot_port = '0;
+    rsp_slot_tag = '0;
     for (int slot = NumReadSlots - 1; slot >= 0; slot--) begin
       if (slot_ready[rsp_sel][slot]) begin
         rsp_slot = ReadSlotWidth'(slot);
+        rsp_slot_port = slot_port_q[rsp_sel][slot];
+        rsp_slot_tag = slot_tag_q[rsp_sel][slot];
       end
     end
   end
@@ -423,13 +438,13 @@ module hyd_mshr_file
       rsp_valid_q <= rsp_fire;
       if (rsp_fire) begin
         rsp_idx_q  <= rsp_sel;
-        rsp_port_q <= slot_port_q[rsp_sel][rsp_slot];
-        rsp_tag_q  <= slot_tag_q[rsp_sel][rsp_slot];
+        rsp_port_q <= rsp_slot_port;
+        rsp_tag_q  <= rsp_slot_tag;
         rsp_err_q  <= fill_err_q[rsp_sel] || (|poison_q[rsp_sel]);
       end
       for (int unsigned port = 0; port < NumPorts; port++) begin
         rsp_credit_q[port] <= rsp_credit_q[port] + CreditWidth'(rsp_pop_i[port]) -
-            CreditWidth'(rsp_fire && (slot_port_q[rsp_sel][rsp_slot] == PortIdWidth'(port)));
+            CreditWidth'(rsp_fire && (rsp_slot_port == PortIdWidth'(port)));
       end
     end
   end

@@ -154,10 +154,20 @@ module hyd_slice_rsp
     // Line offered to the return
     assign rd_valid_o[port] = |head_valid_q;
 
+    // Head of the source, chosen by compare because the source code has more
+    // values than there are queues
+    hyd_rsp_line_t source_head;
+
     always_comb begin
-      rd_line_o[port].tag = head_q[source].tag;
-      rd_line_o[port].err = {BeatsPerLine{head_q[source].err}};
-      rd_line_o[port].data = head_q[source].data;
+      source_head = head_q[0];
+      for (int unsigned queue = 1; queue < NumSources; queue++) begin
+        if (source == source_t'(queue)) begin
+          source_head = head_q[queue];
+        end
+      end
+      rd_line_o[port].tag = source_head.tag;
+      rd_line_o[port].err = {BeatsPerLine{source_head.err}};
+      rd_line_o[port].data = source_head.data;
       pop = '0;
       pop[source] = rd_valid_o[port] && rd_ready_i[port];
     end
