@@ -2,7 +2,7 @@
 //
 // Each port owns ReqBufDepth read entries and ReqBufDepth write entries in the
 // bank, with a credit per entry, so a write that waits never holds back a read
-// of its port. Write entries keep their line and byte mask in flops of their
+// of its port. Each port keeps its write lines and byte masks in a store of its
 // own, because every port can deliver a write to the bank in the same cycle.
 // An entry waits only for older write entries of its port to the same line,
 // and leaves when S1 accepts it or, for a read, moves it to the wait queue.
@@ -72,9 +72,13 @@ module hyd_req_buf
     return partial;
   endfunction
 
+  // One write entry's line and byte mask
+  typedef struct packed {
+    logic [LineMaskWidth-1:0] mask;
+    logic [LineDataWidth-1:0] data;
+  } write_line_t;
+
   hyd_line_info_t info_q[NumEntries];
-  logic [LineMaskWidth-1:0] mask_q[PerKind];
-  logic [LineDataWidth-1:0] data_q[PerKind];
   logic [NumEntries-1:0] valid_q;
   logic [NumEntries-1:0] inflight_q;
   logic [NumEntries-1:0] partial_q;
@@ -94,6 +98,8 @@ module hyd_req_buf
   logic [NumEntries-1:0] arrive;
   logic [NumEntries-1:0] freeing;
   logic [NumPorts-1:0][Depth-1:0] dep_new;
+  logic [NumPorts-1:0][LineMaskWidth-1:0] port_mask;
+  logic [NumPorts-1:0][LineDataWidth-1:0] port_data;
 
   // Arrivals take the first free entry of their port and kind
   always_comb begin
@@ -177,26 +183,6 @@ module hyd_req_buf
   assign wait_mshr_o = wait_mshr_q;
   assign wb_need_o = wb_need_q;
 
-  // Mask and data of the write that issue may pick, stored or arriving
-  // The choice comes one-hot from the picks before the issue decision, so the
-  // wide select starts early. Whatever it holds when no write issues is
-  // ignored downstream.
-  always_comb begin
-    issue_mask_o = '0;
-    issue_data_o = '0;
-    for (int unsigned store = 0; store < PerKind; store++) begin
-      automatic int unsigned port = store / Depth;
-      automatic logic stored;
-      stored = valid_q[PerKind+store];
-      issue_mask_o = issue_mask_o |
-          ({LineMaskWidth{data_pick_i[store] && stored}} & mask_q[store]) |
-          ({LineMaskWidth{data_pick_i[store] && !stored}} & req_i[port].mask);
-      issue_data_o = issue_data_o |
-          ({LineDataWidth{data_pick_i[store] && stored}} & data_q[store]) |
-          ({LineDataWidth{data_pick_i[store] && !stored}} & req_i[port].data);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q  <= '0;
@@ -264,18 +250,51 @@ module hyd_req_buf
     end
   end
 
-  // Stored requests; write data in the per-port store
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       if (arrive[i]) begin
         info_q[i] <= line_info(req_i[(i%PerKind)/Depth]);
       end
     end
-    for (int unsigned store = 0; store < PerKind; store++) begin
-      if (arrive[PerKind+store]) begin
-        mask_q[store] <= req_i[store/Depth].mask;
-        data_q[store] <= req_i[store/Depth].data;
+  end
+
+  // Write store of each port: four lines of data and byte mask, 2,304 bits. The
+  // issued write comes out as an AND-OR of the one-hot pick taken before the
+  // issue decision, so the wide select starts early. Whatever it holds when no
+  // write issues is ignored downstream.
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_store
+    localparam int unsigned First = entry_index(KindWrite, port, 0);
+
+    write_line_t [Depth-1:0] store_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned k = 0; k < Depth; k++) begin
+        if (arrive[First+k]) begin
+          store_q[k] <= '{mask: req_i[port].mask, data: req_i[port].data};
+        end
       end
+    end
+
+    always_comb begin
+      port_mask[port] = '0;
+      port_data[port] = '0;
+      for (int unsigned k = 0; k < Depth; k++) begin
+        automatic logic pick = data_pick_i[port*Depth+k];
+        automatic logic stored = valid_q[First+k];
+        port_mask[port] = port_mask[port] | ({LineMaskWidth{pick && stored}} & store_q[k].mask) |
+            ({LineMaskWidth{pick && !stored}} & req_i[port].mask);
+        port_data[port] = port_data[port] | ({LineDataWidth{pick && stored}} & store_q[k].data) |
+            ({LineDataWidth{pick && !stored}} & req_i[port].data);
+      end
+    end
+  end
+
+  always_comb begin
+    issue_mask_o = '0;
+    issue_data_o = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      issue_mask_o = issue_mask_o | port_mask[port];
+      issue_data_o = issue_data_o | port_data[port];
     end
   end
 
@@ -314,12 +333,15 @@ module hyd_req_buf
   else $error("hyd_req_buf: two write entries picked for the data select");
 
   // The one-hot select gives what the issued slot's own mux would
-  for (genvar store = 0; store < PerKind; store++) begin : gen_data_assert
-    assert property (issue_i && (int'(issue_slot_i) == PerKind + store) |->
-        data_pick_i[store] && (issue_mask_o == (valid_q[PerKind+store] ? mask_q[store] :
-        req_i[store/Depth].mask)) && (issue_data_o == (valid_q[PerKind+store] ? data_q[store] :
-        req_i[store/Depth].data)))
-    else $error("hyd_req_buf: issued write %0d carries another entry's mask or data", store);
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_data_assert
+    for (genvar k = 0; k < Depth; k++) begin : gen_entry
+      localparam int unsigned Store = port * Depth + k;
+      assert property (issue_i && (int'(issue_slot_i) == PerKind + Store) |->
+          data_pick_i[Store] && (issue_mask_o == (valid_q[PerKind+Store] ?
+          gen_store[port].store_q[k].mask : req_i[port].mask)) && (issue_data_o ==
+          (valid_q[PerKind+Store] ? gen_store[port].store_q[k].data : req_i[port].data)))
+      else $error("hyd_req_buf: issued write %0d carries another entry's mask or data", Store);
+    end
   end
 
   assert property (outcome_valid_i && outcome_free_i |-> !(arrive[outcome_slot_i]))
