@@ -1,14 +1,13 @@
 // Issue stage of one bank
 //
-// Every cycle one operation goes to S0: a fill pass first, then the oldest
-// eligible request among the request-buffer entries and the wait queue's head,
+// Every cycle one operation goes to S0: a fill pass first, then a request,
 // with the walker in its guaranteed slots and otherwise behind the requests.
-// Age order comes from a matrix that is set as a request lands, from the port's
-// handshake stamps. A read that S1 can't give an MSHR or a merge slot moves to
-// the wait queue. A waiter for any MSHR issues with the MSHR reserved for its
-// bank, or a queue head takes an unreserved one while the reservations allow
-// it. Operations that may write a line into the write-back buffer reserve an
-// entry there at issue.
+// Each port's read entries, each port's write entries and the wait queue's
+// head are requesters of their own, served round robin, and inside a requester
+// the oldest eligible entry goes. Array reservations are kept per sub-bank by
+// hyd_bank_resv. A waiter for any MSHR issues with the MSHR reserved for its
+// bank, the oldest by the port's stamps, or a queue head takes an unreserved
+// one while the reservations allow it.
 module hyd_bank_issue
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -80,8 +79,6 @@ module hyd_bank_issue
   localparam int unsigned NumSlots = NumEntries + 1;
   localparam int unsigned EntryIdxWidth = $clog2(NumEntries);
   localparam int unsigned SlotBits = $clog2(NumSlots);
-  localparam int unsigned NumSources = NumPorts + 1;
-  localparam int unsigned HeadSource = NumPorts;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned SetBits = $clog2(Cfg.SetsPerSlice);
   localparam int unsigned BankSetBits = SetBits - 1;
@@ -91,6 +88,16 @@ module hyd_bank_issue
   localparam int unsigned WalkWaitWidth = $clog2(AgeLimit + 1);
   localparam int unsigned PipeStages = 4;
   localparam int unsigned StageWidth = 3;
+
+  // Requesters: read entries of each port, write entries of each port, the head
+  localparam int unsigned NumRequesters = 2 * NumPorts + 1;
+  localparam int unsigned HeadRequester = 2 * NumPorts;
+
+  // Waiters for any MSHR: the write entries, then the queue head
+  localparam int unsigned NumWaitSlots = PerKind + 1;
+  localparam int unsigned HeadWait = PerKind;
+  localparam int unsigned NumSources = NumPorts + 1;
+  localparam int unsigned HeadSource = NumPorts;
 
   // Stage of the last array write, which ends the set hazard
   localparam logic [StageWidth-1:0] LastRead = 3'd2;
@@ -115,8 +122,6 @@ module hyd_bank_issue
 
   typedef struct packed {
     logic valid;
-    hyd_op_e op;
-    logic partial;
     logic [StageWidth-1:0] last;
     logic [BankSetBits-1:0] set;
   } hazard_t;
@@ -125,8 +130,12 @@ module hyd_bank_issue
     return line[BankSetLsb+:BankSetBits];
   endfunction
 
-  function automatic int unsigned slot_source(int unsigned slot);
-    return (slot == HeadSlot) ? HeadSource : (slot % PerKind) / Depth;
+  function automatic int unsigned wait_slot(int unsigned place);
+    return (place == HeadWait) ? HeadSlot : PerKind + place;
+  endfunction
+
+  function automatic int unsigned wait_source(int unsigned place);
+    return (place == HeadWait) ? HeadSource : place / Depth;
   endfunction
 
   // Set hazard against every operation before its last write
@@ -147,10 +156,10 @@ module hyd_bank_issue
   logic [NumEntries-1:0] entry_arrive;
   logic [NumEntries-1:0] entry_inflight;
   logic [NumEntries-1:0] entry_blocked;
+  logic [NumEntries-1:0][Depth-1:0] entry_ahead;
   logic [NumEntries-1:0] entry_wait_any;
   logic [NumEntries-1:0] entry_wait_mshr;
   logic [NumEntries-1:0] entry_wb_need;
-  logic [NumEntries-1:0] entry_partial;
   logic [NumEntries-1:0] entry_full;
   hyd_line_req_t [NumEntries-1:0] entry_view;
   logic [LineMaskWidth-1:0] entry_mask;
@@ -166,13 +175,14 @@ module hyd_bank_issue
   hyd_wait_entry_t head;
   logic head_issue;
   logic head_leave;
-  logic head_load;
-  logic [AgeWidth-1:0] head_load_age;
+  logic head_order_load;
+  logic [AgeWidth-1:0] head_order_age;
   logic head_next_pending;
   logic queue_busy;
 
   // Issue state
-  logic [NumSlots-1:0][NumSlots-1:0] older_q;
+  logic [NumRequesters-1:0] turn_q;
+  logic [NumWaitSlots-1:0][NumWaitSlots-1:0] older_q;
   logic [NumPorts-1:0][RdCreditWidth-1:0] rd_credit_q;
   logic [NumPorts-1:0][AckCreditWidth-1:0] ack_credit_q;
   outcome_t outcome_q;
@@ -188,31 +198,39 @@ module hyd_bank_issue
   logic wbb_hint_q;
   logic [LineAddrWidth-1:0] issue_line;
 
-  logic [NumSlots-1:0] slot_stored;
-  logic [NumSlots-1:0] slot_load;
-  logic [NumSlots-1:0][AgeWidth-1:0] slot_age;
   logic [NumSlots-1:0][LineAddrWidth-1:0] slot_line;
   logic [NumSlots-1:0] slot_write;
   logic [NumSlots-1:0] slot_reserve;
-  logic [NumSlots-1:0] waiter;
-  logic [NumSlots-1:0] oldest_waiter;
-  logic [NumSlots-1:0] second_waiter;
-  logic [NumSlots-1:0][NumSlots-1:0] waiters_ahead;
-  logic [NumSlots-1:0] candidate;
-  logic [NumSlots-1:0] eligible;
-  logic [NumSlots-1:0] pick_stored;
-  logic [NumSlots-1:0] pick_arrival;
-  logic [NumSlots-1:0] pick_any;
-  logic [NumSlots-1:0] pick;
-  hyd_line_info_t [NumSlots-1:0] slot_info;
   logic [NumSlots-1:0] slot_partial;
   logic [NumSlots-1:0] slot_full;
+  logic [NumSlots-1:0] slot_sub;
+  hyd_line_info_t [NumSlots-1:0] slot_info;
+  logic [NumWaitSlots-1:0] wait_load;
+  logic [NumWaitSlots-1:0][AgeWidth-1:0] wait_age;
+  logic [NumWaitSlots-1:0] waiter;
+  logic [NumWaitSlots-1:0] oldest_waiter;
+  logic [NumWaitSlots-1:0] second_waiter;
+  logic [NumWaitSlots-1:0][NumWaitSlots-1:0] waiters_ahead;
+  logic [NumSlots-1:0] slot_oldest_waiter;
+  logic [NumSlots-1:0] ready;
+  logic [NumSlots-1:0] resv_ok;
+  logic [NumSlots-1:0] candidate;
+  logic [NumSlots-1:0] eligible;
+  logic [NumSlots-1:0] first_in_requester;
+  logic [NumRequesters-1:0] requester_ready;
+  logic [NumRequesters-1:0] requester_upper;
+  logic [NumRequesters-1:0] grant;
+  logic [NumSlots-1:0] pick_any;
+  logic [NumSlots-1:0] pick;
   hyd_line_info_t pick_info;
   logic pick_partial;
   logic pick_full;
   logic pick_reserve;
+  logic pick_write;
   logic token_usable;
   logic head_take;
+  logic fill_ready;
+  logic walk_ready;
   logic fill_candidate;
   logic walk_candidate;
   logic fill_eligible;
@@ -221,10 +239,9 @@ module hyd_bank_issue
   logic walk_first;
   logic request_ready;
   logic wbb_ok_other;
-  logic tag_busy;
-  logic data2_busy;
-  logic data3_busy;
-  logic state0_busy;
+  logic [SubBanks-1:0][NumResvKinds-1:0] sub_ok;
+  hyd_resv_e issue_kind;
+  hyd_resv_e walk_kind;
   logic issue_request;
   logic issue_entry;
   logic [SlotBits-1:0] issue_slot;
@@ -251,10 +268,10 @@ module hyd_bank_issue
       .arrive_o(entry_arrive),
       .inflight_o(entry_inflight),
       .blocked_o(entry_blocked),
+      .ahead_o(entry_ahead),
       .wait_any_o(entry_wait_any),
       .wait_mshr_o(entry_wait_mshr),
       .wb_need_o(entry_wb_need),
-      .partial_o(entry_partial),
       .full_o(entry_full),
       .view_o(entry_view),
       .issue_i(issue_entry),
@@ -317,8 +334,8 @@ module hyd_bank_issue
       .head_o(head),
       .head_issue_i(head_issue),
       .head_leave_i(head_leave),
-      .head_load_o(head_load),
-      .head_load_age_o(head_load_age),
+      .head_load_o(head_order_load),
+      .head_load_age_o(head_order_age),
       .next_pending_o(head_next_pending),
       .busy_o(queue_busy)
   );
@@ -327,40 +344,62 @@ module hyd_bank_issue
   // and while the pool is closed
   assign queue_busy_o = pool_closed_i || queue_busy || queue_push;
 
-  // Slots of the age matrix: every entry, then the queue head
+  // Fields of every slot: the entries, then the queue head
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
-      slot_stored[i] = entry_valid[i];
-      slot_load[i] = entry_arrive[i];
-      slot_age[i] = entry_view[i].age;
       slot_line[i] = entry_view[i].line;
       slot_write[i] = entry_view[i].write;
       slot_reserve[i] = entry_view[i].write &&
           (write_through_i || at_cap_q[entry_view[i].part] || (entry_valid[i] && entry_wb_need[i]));
+      slot_partial[i] = entry_view[i].write && !entry_full[i];
+      slot_full[i] = entry_full[i];
+      slot_info[i] = line_info(entry_view[i]);
     end
-    slot_stored[HeadSlot] = head_valid;
-    slot_load[HeadSlot] = head_load;
-    slot_age[HeadSlot] = head_load ? head_load_age : head.age;
     slot_line[HeadSlot] = head.line;
     slot_write[HeadSlot] = 1'b0;
     slot_reserve[HeadSlot] = 1'b0;
+    slot_partial[HeadSlot] = 1'b0;
+    slot_full[HeadSlot] = 1'b0;
+    slot_info[HeadSlot] = '{
+        write: 1'b0,
+        line: head.line,
+        port: head.port,
+        tag: head.tag,
+        age: head.age,
+        crit_beat: head.crit_beat,
+        part: head.part,
+        stash: head.stash,
+        window_hit: head.window_hit,
+        event_id: '0,
+        event_en: 1'b0
+    };
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      slot_sub[slot] = sub_bank(Cfg, slot_line[slot]);
+    end
   end
 
-  // Age matrix: older_q[a][b] is set while slot a holds an older request than
-  // slot b. Each landing request is compared once with the stamps held, and
-  // requests landing together with each other, ties going to the lower slot.
-  logic [NumSources-1:0][  AgeWidth-1:0] source_age;
-  logic [NumSources-1:0][  NumSlots-1:0] source_older;
+  // Age order of the waiters for any MSHR: older_q[a][b] is set while waiter
+  // slot a holds an older request than slot b. A landing write, or a new stamp
+  // of the head's place, is compared once with the stamps held, and those
+  // landing together with each other, ties going to the lower slot.
+  logic [NumSources-1:0][AgeWidth-1:0] source_age;
+  logic [NumSources-1:0][NumWaitSlots-1:0] source_older;
   logic [NumSources-1:0][NumSources-1:0] source_before;
 
   always_comb begin
+    for (int unsigned waiter_idx = 0; waiter_idx < PerKind; waiter_idx++) begin
+      wait_load[waiter_idx] = entry_arrive[PerKind+waiter_idx];
+      wait_age[waiter_idx]  = entry_view[PerKind+waiter_idx].age;
+    end
+    wait_load[HeadWait] = head_order_load;
+    wait_age[HeadWait]  = head_order_load ? head_order_age : head.age;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       source_age[port] = req_i[port].age;
     end
-    source_age[HeadSource] = head_load_age;
+    source_age[HeadSource] = head_order_age;
     for (int unsigned source = 0; source < NumSources; source++) begin
-      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        source_older[source][slot] = age_older(source_age[source], slot_age[slot]);
+      for (int unsigned slot = 0; slot < NumWaitSlots; slot++) begin
+        source_older[source][slot] = age_older(source_age[source], wait_age[slot]);
       end
       for (int unsigned other = 0; other < NumSources; other++) begin
         source_before[source][other] = age_older(source_age[source], source_age[other]) ||
@@ -373,15 +412,15 @@ module hyd_bank_issue
     if (!rst_ni) begin
       older_q <= '0;
     end else begin
-      for (int unsigned a = 0; a < NumSlots; a++) begin
-        for (int unsigned b = 0; b < NumSlots; b++) begin
+      for (int unsigned a = 0; a < NumWaitSlots; a++) begin
+        for (int unsigned b = 0; b < NumWaitSlots; b++) begin
           if (a != b) begin
-            if (slot_load[a] && slot_load[b]) begin
-              older_q[a][b] <= source_before[slot_source(a)][slot_source(b)];
-            end else if (slot_load[a]) begin
-              older_q[a][b] <= source_older[slot_source(a)][b];
-            end else if (slot_load[b]) begin
-              older_q[a][b] <= !source_older[slot_source(b)][a];
+            if (wait_load[a] && wait_load[b]) begin
+              older_q[a][b] <= source_before[wait_source(a)][wait_source(b)];
+            end else if (wait_load[a]) begin
+              older_q[a][b] <= source_older[wait_source(a)][b];
+            end else if (wait_load[b]) begin
+              older_q[a][b] <= !source_older[wait_source(b)][a];
             end
           end
         end
@@ -395,37 +434,48 @@ module hyd_bank_issue
   assign token_usable = token_valid_i && !token_spent_q;
 
   always_comb begin
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      waiter[i] = entry_valid[i] && entry_wait_any[i] && !entry_inflight[i] && !hold_writes_i;
+    for (int unsigned waiter_idx = 0; waiter_idx < PerKind; waiter_idx++) begin
+      waiter[waiter_idx] = entry_valid[PerKind+waiter_idx] && entry_wait_any[PerKind+waiter_idx] &&
+          !entry_inflight[PerKind+waiter_idx] && !hold_writes_i;
     end
-    // While the head is in flight, its slot keeps the queue's place for the
-    // read that follows it. Otherwise a younger write would take the MSHR in
-    // the two cycles before the next head shows.
-    waiter[HeadSlot] = (head_valid && head.wait_any) || head_next_pending;
-    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      for (int unsigned other = 0; other < NumSlots; other++) begin
+    // While the head is in flight, its place is kept for the read that follows
+    // it. Otherwise a younger write would take the MSHR in the two cycles before
+    // the next head shows.
+    waiter[HeadWait] = (head_valid && head.wait_any) || head_next_pending;
+    for (int unsigned slot = 0; slot < NumWaitSlots; slot++) begin
+      for (int unsigned other = 0; other < NumWaitSlots; other++) begin
         waiters_ahead[slot][other] = waiter[other] && older_q[other][slot];
       end
       oldest_waiter[slot] = waiter[slot] && (waiters_ahead[slot] == '0);
     end
 
     // The next waiter has only the oldest ahead of it
-    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+    for (int unsigned slot = 0; slot < NumWaitSlots; slot++) begin
       second_waiter[slot] = waiter[slot] && !oldest_waiter[slot] &&
           ((waiters_ahead[slot] & ~oldest_waiter) == '0);
+    end
+
+    slot_oldest_waiter = '0;
+    for (int unsigned waiter_idx = 0; waiter_idx < NumWaitSlots; waiter_idx++) begin
+      slot_oldest_waiter[wait_slot(waiter_idx)] = oldest_waiter[waiter_idx];
     end
   end
 
   // Without a usable reservation the head may take an unreserved MSHR, once the
   // reservations have found it the oldest waiter left without one
-  assign head_take = head.wait_any && oldest_waiter[HeadSlot] && !token_usable && head_take_ok_i;
+  assign head_take = head.wait_any && oldest_waiter[HeadWait] && !token_usable && head_take_ok_i;
 
-  // Array reservations by the operations in flight
-  assign tag_busy = hazard_q[2].valid && (hazard_q[2].op == OpFill);
-  assign data2_busy = (hazard_q[1].valid && (hazard_q[1].op == OpFill)) ||
-      (hazard_q[2].valid && (hazard_q[2].op == OpWrite) && hazard_q[2].partial);
-  assign data3_busy = hazard_q[1].valid && (hazard_q[1].op == OpWrite) && hazard_q[1].partial;
-  assign state0_busy = hazard_q[2].valid && (hazard_q[2].op != OpInit);
+  // Array reservations of the operations in flight
+  hyd_bank_resv u_resv (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .issue_i(s0_o.valid),
+      .kind_i(issue_kind),
+      .sub_i(sub_bank(Cfg, issue_line)),
+      .ok_o(sub_ok)
+  );
+
+  assign walk_kind = (walk_op_i == OpInit) ? ResvInit : ResvWalk;
 
   // Write-back buffer entries: while the walker has first claim, the others
   // take an entry only when one per bank is left over for it. Waiting for the
@@ -433,32 +483,35 @@ module hyd_bank_issue
   // others would take every entry that frees.
   assign wbb_ok_other = wbb_walker_first_i ? wbb_spare_i : wbb_ok_i;
 
-  // Candidates and their hold rules, before the write-back buffer check
+  // Hold rules other than the array reservations
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       automatic int unsigned port = (i % PerKind) / Depth;
       automatic logic waiting;
       automatic logic credit_ok;
-      waiting = entry_wait_mshr[i] || (entry_wait_any[i] && !(token_usable && oldest_waiter[i]));
+      waiting = entry_wait_mshr[i] ||
+          (entry_wait_any[i] && !(token_usable && slot_oldest_waiter[i]));
       credit_ok = slot_write[i] ? (ack_credit_q[port] != '0) : (rd_credit_q[port] != '0);
-      candidate[i] = init_done_i && (entry_valid[i] || (entry_arrive[i] && !slot_reserve[i])) &&
-          !entry_inflight[i] && !entry_blocked[i] && !waiting && credit_ok && !tag_busy &&
-          !data2_busy && !(slot_write[i] && hold_writes_i) &&
-          !set_busy(hazard_q, bank_set(slot_line[i]));
+      ready[i] = init_done_i && (entry_valid[i] || (entry_arrive[i] && !slot_reserve[i])) &&
+          !entry_inflight[i] && !entry_blocked[i] && !waiting && credit_ok &&
+          !(slot_write[i] && hold_writes_i) && !set_busy(hazard_q, bank_set(slot_line[i]));
     end
-    candidate[HeadSlot] = init_done_i && head_ready &&
-        (!head.wait_any || (token_usable && oldest_waiter[HeadSlot]) || head_take) &&
-        (rd_credit_q[head.port] != '0) && !tag_busy && !data2_busy &&
-        !set_busy(hazard_q, bank_set(head.line));
-    fill_candidate = init_done_i && fill_valid_i && !fill_hold_i && !tag_busy && !data2_busy &&
-        !data3_busy && !set_busy(hazard_q, bank_set(fill_line_i));
-    if (walk_op_i == OpInit) begin
-      walk_candidate = walk_valid_i && !tag_busy && !state0_busy &&
-          !set_busy(hazard_q, bank_set(walk_line_i));
-    end else begin
-      walk_candidate = walk_valid_i && !tag_busy && !data2_busy &&
-          !set_busy(hazard_q, bank_set(walk_line_i));
+    ready[HeadSlot] = init_done_i && head_ready &&
+        (!head.wait_any || (token_usable && oldest_waiter[HeadWait]) || head_take) &&
+        (rd_credit_q[head.port] != '0) && !set_busy(hazard_q, bank_set(head.line));
+    fill_ready = init_done_i && fill_valid_i && !fill_hold_i &&
+        !set_busy(hazard_q, bank_set(fill_line_i));
+    walk_ready = walk_valid_i && !set_busy(hazard_q, bank_set(walk_line_i));
+  end
+
+  // Array reservations, from flops of hyd_bank_resv
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      resv_ok[slot] = sub_ok[slot_sub[slot]][slot_partial[slot]?ResvPartial : ResvLookup];
     end
+    candidate = ready & resv_ok;
+    fill_candidate = fill_ready && sub_ok[sub_bank(Cfg, fill_line_i)][ResvFill];
+    walk_candidate = walk_ready && sub_ok[sub_bank(Cfg, walk_line_i)][walk_kind];
   end
 
   always_comb begin
@@ -488,22 +541,59 @@ module hyd_bank_issue
 
   assign wbb_hint_o = wbb_hint_q;
 
-  // Oldest stored request by the matrix; requests landing this cycle are younger
-  // than every stored one and go in port order
+  // Oldest eligible entry of each requester; arrivals are younger than every
+  // stored entry
   always_comb begin
-    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      automatic logic [NumSlots-1:0] older_eligible;
-      for (int unsigned other = 0; other < NumSlots; other++) begin
-        older_eligible[other] = eligible[other] && slot_stored[other] && older_q[other][slot];
-      end
-      pick_stored[slot] = eligible[slot] && slot_stored[slot] && (older_eligible == '0);
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      first_in_requester[i] = eligible[i] &&
+          ((eligible[(i/Depth)*Depth+:Depth] & entry_ahead[i]) == '0);
     end
-    pick_arrival = '0;
-    for (int slot = NumEntries - 1; slot >= 0; slot--) begin
-      if (eligible[slot] && !slot_stored[slot]) begin
-        pick_arrival = '0;
-        pick_arrival[slot] = 1'b1;
+    first_in_requester[HeadSlot] = eligible[HeadSlot];
+    for (int unsigned requester = 0; requester < HeadRequester; requester++) begin
+      requester_ready[requester] = eligible[requester*Depth+:Depth] != '0;
+    end
+    requester_ready[HeadRequester] = eligible[HeadSlot];
+  end
+
+  // Round robin over the requesters, from one past the last one served
+  assign requester_upper = requester_ready & turn_q;
+
+  always_comb begin
+    grant = '0;
+    for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
+      if (requester_ready[requester]) begin
+        grant = '0;
+        grant[requester] = 1'b1;
       end
+    end
+    if (requester_upper != '0) begin
+      for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
+        if (requester_upper[requester]) begin
+          grant = '0;
+          grant[requester] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      pick_any[i] = first_in_requester[i] && grant[i/Depth];
+    end
+    pick_any[HeadSlot] = first_in_requester[HeadSlot] && grant[HeadRequester];
+  end
+
+  logic [NumRequesters-1:0] turn_next;
+
+  always_comb begin
+    turn_next = '0;
+    for (int unsigned requester = 1; requester < NumRequesters; requester++) begin
+      turn_next[requester] = turn_next[requester-1] || grant[requester-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '1;
+    end else if (issue_request) begin
+      turn_q <= turn_next;
     end
   end
 
@@ -512,9 +602,9 @@ module hyd_bank_issue
   // power-fail flush ranks directly below fill passes.
   assign walk_aged = walk_wait_q == WalkWaitWidth'(AgeLimit);
 
-  // Which kind of operation goes is settled from the candidates alone. The
-  // matrix always has an oldest among the stored requests, so any eligible
-  // request means a pick, and the matrix stays off the tag RAM enable.
+  // Which kind of operation goes is settled from the candidates alone. Every
+  // requester with an eligible entry has a first one, so any eligible request
+  // means a pick, and the round robin stays off the tag RAM enable.
   assign request_ready = eligible != '0;
   assign walk_first = walk_eligible && (walk_slot_i || walk_urgent_i || walk_aged);
 
@@ -523,7 +613,6 @@ module hyd_bank_issue
         (walk_slot_i || (!fill_eligible && (walk_urgent_i || walk_aged || !request_ready)));
     fill_issue_o = fill_eligible && !(walk_slot_i && walk_eligible);
     issue_request = request_ready && !fill_eligible && !walk_first;
-    pick_any = (pick_stored != '0) ? pick_stored : pick_arrival;
     pick = issue_request ? pick_any : '0;
   end
 
@@ -538,33 +627,13 @@ module hyd_bank_issue
 
   assign issue_entry = issue_request && !pick[HeadSlot];
   assign head_issue = pick[HeadSlot];
-  assign issue_write = (pick & slot_write) != '0;
+  assign issue_write = pick_write;
   assign issue_entry_idx = EntryIdxWidth'(issue_slot);
   assign issue_port = pick_info.port;
 
   // Fields of the picked request as an AND-OR of the one-hot pick taken before
   // the issue decision, so the wide select does not wait for that decision
   always_comb begin
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      slot_info[i] = line_info(entry_view[i]);
-      slot_partial[i] = entry_partial[i] || (slot_reserve[i] && !entry_full[i]);
-      slot_full[i] = entry_full[i];
-    end
-    slot_info[HeadSlot] = '{
-        write: 1'b0,
-        line: head.line,
-        port: head.port,
-        tag: head.tag,
-        age: head.age,
-        crit_beat: head.crit_beat,
-        part: head.part,
-        stash: head.stash,
-        window_hit: head.window_hit,
-        event_id: '0,
-        event_en: 1'b0
-    };
-    slot_partial[HeadSlot] = 1'b0;
-    slot_full[HeadSlot] = 1'b0;
     pick_info = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       pick_info = pick_info | ({$bits(hyd_line_info_t) {pick_any[slot]}} & slot_info[slot]);
@@ -572,8 +641,9 @@ module hyd_bank_issue
     pick_partial = (pick_any & slot_partial) != '0;
     pick_full = (pick_any & slot_full) != '0;
     pick_reserve = (pick_any & slot_reserve) != '0;
+    pick_write = (pick_any & slot_write) != '0;
   end
-  assign issue_token = issue_request && token_usable && (pick & oldest_waiter) != '0;
+  assign issue_token = issue_request && token_usable && (pick & slot_oldest_waiter) != '0;
 
   // Line of the operation as an AND-OR of the one-hot pick, which keeps the
   // binary slot index off the way to the tag RAM. Fill passes and the walker's
@@ -601,6 +671,7 @@ module hyd_bank_issue
     s0_mask_o = entry_mask;
     s0_data_o = entry_data;
     issue_hazard = '0;
+    issue_kind = walk_kind;
     if (issue_request) begin
       s0_o.valid = 1'b1;
       s0_o.op = issue_write ? OpWrite : OpRead;
@@ -621,13 +692,15 @@ module hyd_bank_issue
       s0_o.event_id = pick_info.event_id;
       s0_o.event_en = pick_info.event_en;
       issue_hazard.last = !issue_write ? LastRead :
-          (s0_o.partial ? LastWritePartial : LastWriteFull);
+          (pick_partial ? LastWritePartial : LastWriteFull);
+      issue_kind = pick_partial ? ResvPartial : ResvLookup;
     end else if (fill_issue_o) begin
       s0_o.valid = 1'b1;
       s0_o.op = OpFill;
       s0_o.reserved = 1'b1;
       s0_o.mshr = fill_idx_i;
       issue_hazard.last = LastFill;
+      issue_kind = ResvFill;
     end else if (walk_issue_o) begin
       s0_o.valid = 1'b1;
       s0_o.op = walk_op_i;
@@ -635,9 +708,7 @@ module hyd_bank_issue
       issue_hazard.last = (walk_op_i == OpWalk) ? LastWalk : LastInit;
     end
     issue_hazard.valid = s0_o.valid;
-    issue_hazard.op = s0_o.op;
-    issue_hazard.partial = s0_o.partial;
-    issue_hazard.set = bank_set(s0_o.line);
+    issue_hazard.set   = bank_set(s0_o.line);
   end
 
   assign wbb_reserve_o = s0_o.valid && s0_o.reserved;
@@ -650,10 +721,10 @@ module hyd_bank_issue
   always_comb begin
     report_valid = '0;
     report_age   = '0;
-    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+    for (int unsigned slot = 0; slot < NumWaitSlots; slot++) begin
       if (token_usable ? second_waiter[slot] : oldest_waiter[slot]) begin
         report_valid = 1'b1;
-        report_age   = report_age | slot_age[slot];
+        report_age   = report_age | wait_age[slot];
       end
     end
   end
@@ -752,17 +823,54 @@ module hyd_bank_issue
     else $error("hyd_bank_issue: ack credit overflow");
   end
 
-  for (genvar a = 0; a < NumSlots; a++) begin : gen_age_assert
-    for (genvar b = a + 1; b < NumSlots; b++) begin : gen_pair
-      assert property (slot_stored[a] && slot_stored[b] |-> older_q[a][b] != older_q[b][a])
-      else $error("hyd_bank_issue: slots %0d and %0d have no age order", a, b);
+  // Waiters in place in the age order: write entries stored, and the head's
+  // place while it stands for a read
+  logic [NumWaitSlots-1:0] wait_stored;
+
+  always_comb begin
+    for (int unsigned waiter_idx = 0; waiter_idx < PerKind; waiter_idx++) begin
+      wait_stored[waiter_idx] = entry_valid[PerKind+waiter_idx];
+    end
+    wait_stored[HeadWait] = head_valid || head_next_pending;
+  end
+
+  for (genvar a = 0; a < NumWaitSlots; a++) begin : gen_age_assert
+    for (genvar b = a + 1; b < NumWaitSlots; b++) begin : gen_pair
+      assert property (wait_stored[a] && wait_stored[b] |-> older_q[a][b] != older_q[b][a])
+      else $error("hyd_bank_issue: waiter slots %0d and %0d have no age order", a, b);
     end
   end
 
+  // Round robin: a requester that stays ready is passed by each other
+  // requester at most once
+  localparam int unsigned PassWidth = $clog2(NumRequesters + 1);
+  logic [NumRequesters-1:0][PassWidth-1:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned requester = 0; requester < NumRequesters; requester++) begin
+        if (!requester_ready[requester] || (issue_request && grant[requester])) begin
+          passed_q[requester] <= '0;
+        end else if (issue_request) begin
+          passed_q[requester] <= passed_q[requester] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar requester = 0; requester < NumRequesters; requester++) begin : gen_turn_assert
+    assert property (passed_q[requester] < PassWidth'(NumRequesters))
+    else $error("hyd_bank_issue: requester %0d passed twice by another", requester);
+  end
+
   assert property (issue_request |-> pick != '0)
-  else $error("hyd_bank_issue: eligible requests without an oldest");
+  else $error("hyd_bank_issue: eligible requests without a pick");
   assert property ($onehot0(pick))
   else $error("hyd_bank_issue: two requests issued at once");
+  assert property ($onehot0(grant))
+  else $error("hyd_bank_issue: two requesters granted at once");
   assert property ($onehot0({issue_request, fill_issue_o, walk_issue_o}))
   else $error("hyd_bank_issue: two operations issued at once");
   assert property (s1_req_i && (int'(s1_slot_i) == HeadSlot) |-> !s1_retry_i)
@@ -771,14 +879,15 @@ module hyd_bank_issue
   else $error("hyd_bank_issue: S1 outcome for no slot");
   assert property (issue_request && !head_issue |-> (pick_info == line_info(
       entry_view[issue_entry_idx]
-  )) && (pick_partial == (entry_partial[issue_entry_idx] ||
-                          (slot_reserve[issue_slot] && !entry_full[issue_entry_idx]))) &&
-      (pick_full == entry_full[issue_entry_idx]) && (pick_reserve == slot_reserve[issue_slot]))
+  )) && (pick_partial == slot_partial[issue_slot]) && (pick_full == entry_full[issue_entry_idx]) &&
+      (pick_reserve == slot_reserve[issue_slot]) && (pick_write == slot_write[issue_slot]))
   else $error("hyd_bank_issue: one-hot fields differ from the issued entry");
   assert property (head_issue |-> (pick_info.tag == head.tag) && (pick_info.age == head.age) &&
       (pick_info.port == head.port) && (pick_info.part == head.part) && !pick_partial &&
-      !pick_full && !pick_reserve)
+      !pick_full && !pick_reserve && !pick_write)
   else $error("hyd_bank_issue: one-hot fields differ from the issued queue head");
+  assert property (issue_request && slot_write[issue_slot] |-> s0_o.partial == !s0_o.full)
+  else $error("hyd_bank_issue: write that is not a full line issued without read-merge-write");
   assert property (fill_issue_o |-> issue_line == fill_line_i)
   else $error("hyd_bank_issue: fill pass issued with another line");
   assert property (walk_issue_o |-> issue_line == walk_line_i)
@@ -787,6 +896,8 @@ module hyd_bank_issue
   else $error("hyd_bank_issue: eligible requests and the pick disagree");
   assert property (issue_request |-> issue_line == slot_line[issue_slot])
   else $error("hyd_bank_issue: issued line differs from the chosen slot");
+  assert property (s0_o.valid |-> sub_ok[sub_bank(Cfg, issue_line)][issue_kind])
+  else $error("hyd_bank_issue: operation issued into reserved array cycles");
   assert property ((candidate & slot_reserve) != '0 |-> wbb_hint_q)
   else $error("hyd_bank_issue: write-back entry asked for without the hint");
   assert property (wbb_reserve_o |-> wbb_ok_i)
@@ -795,7 +906,7 @@ module hyd_bank_issue
   else $error("hyd_bank_issue: walker missed its guaranteed slot");
   assert property (s1_req_i && !s1_accept_i |-> s1_wait_any_i || s1_wait_mshr_i || s1_retry_i)
   else $error("hyd_bank_issue: request rejected without a reason");
-  assert property (issue_token |-> token_usable && $onehot(pick & oldest_waiter))
+  assert property (issue_token |-> token_usable && $onehot(pick & slot_oldest_waiter))
   else $error("hyd_bank_issue: reservation used by a request that does not wait for it");
   assert property (issue_token |=> token_spent_q)
   else $error("hyd_bank_issue: reservation used twice");
@@ -805,7 +916,7 @@ module hyd_bank_issue
   else $error("hyd_bank_issue: head that took an unreserved MSHR found none");
   assert property (waiter != '0 && !token_usable |-> report_valid)
   else $error("hyd_bank_issue: waiter left out of the report");
-  // Stamps held past their window leave the matrix without an order, and the
+  // Stamps held past their window leave the order without an oldest, and the
   // bank would sit on its reservation with no waiter allowed to use it
   assert property (waiter != '0 |-> $onehot(oldest_waiter))
   else $error("hyd_bank_issue: waiters for any MSHR have no single oldest");

@@ -4,8 +4,10 @@
 // bank, with a credit per entry, so a write that waits never holds back a read
 // of its port. Each port keeps its write lines and byte masks in a store of its
 // own, because every port can deliver a write to the bank in the same cycle.
-// An entry waits only for older write entries of its port to the same line,
-// and leaves when S1 accepts it or, for a read, moves it to the wait queue.
+// An entry waits for older entries of its port to the same line (a read for
+// writes, a write for reads and writes), and leaves when S1 accepts it or, for
+// a read, moves it to the wait queue. We also keep the arrival order of the
+// entries of each port and kind for the issue stage.
 module hyd_req_buf
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -16,61 +18,42 @@ module hyd_req_buf
     localparam int unsigned EntryIdxWidth = $clog2(NumEntries),
     localparam int unsigned PerKind = Cfg.NumReqPorts * Cfg.ReqBufDepth
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic          [Cfg.NumReqPorts-1:0]                  req_valid_i,
-    input  hyd_line_req_t [Cfg.NumReqPorts-1:0]                  req_i,
-    output logic          [Cfg.NumReqPorts-1:0][NumReqKinds-1:0] credit_o,
-    output logic          [     NumEntries-1:0]                  valid_o,
-    output logic          [     NumEntries-1:0]                  arrive_o,
-    output logic          [     NumEntries-1:0]                  inflight_o,
-    output logic          [     NumEntries-1:0]                  blocked_o,
-    output logic          [     NumEntries-1:0]                  wait_any_o,
-    output logic          [     NumEntries-1:0]                  wait_mshr_o,
-    output logic          [     NumEntries-1:0]                  wb_need_o,
-    output logic          [     NumEntries-1:0]                  partial_o,
-    output logic          [     NumEntries-1:0]                  full_o,
-    output hyd_line_req_t [     NumEntries-1:0]                  view_o,
-    input  logic                                                 issue_i,
-    input  logic          [  EntryIdxWidth-1:0]                  issue_slot_i,
-    input  logic          [        PerKind-1:0]                  data_pick_i,
-    output logic          [  LineMaskWidth-1:0]                  issue_mask_o,
-    output logic          [  LineDataWidth-1:0]                  issue_data_o,
-    input  logic                                                 outcome_valid_i,
-    input  logic          [  EntryIdxWidth-1:0]                  outcome_slot_i,
-    input  logic                                                 outcome_free_i,
-    input  logic                                                 outcome_wait_any_i,
-    input  logic                                                 outcome_wait_mshr_i,
-    input  logic                                                 outcome_retry_i,
-    input  logic          [   MshrIdxWidth-1:0]                  outcome_wait_idx_i,
-    input  logic          [   Cfg.NumMshrs-1:0]                  mshr_release_i,
-    output logic                                                 idle_o
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic          [Cfg.NumReqPorts-1:0]                      req_valid_i,
+    input  hyd_line_req_t [Cfg.NumReqPorts-1:0]                      req_i,
+    output logic          [Cfg.NumReqPorts-1:0][    NumReqKinds-1:0] credit_o,
+    output logic          [     NumEntries-1:0]                      valid_o,
+    output logic          [     NumEntries-1:0]                      arrive_o,
+    output logic          [     NumEntries-1:0]                      inflight_o,
+    output logic          [     NumEntries-1:0]                      blocked_o,
+    output logic          [     NumEntries-1:0][Cfg.ReqBufDepth-1:0] ahead_o,
+    output logic          [     NumEntries-1:0]                      wait_any_o,
+    output logic          [     NumEntries-1:0]                      wait_mshr_o,
+    output logic          [     NumEntries-1:0]                      wb_need_o,
+    output logic          [     NumEntries-1:0]                      full_o,
+    output hyd_line_req_t [     NumEntries-1:0]                      view_o,
+    input  logic                                                     issue_i,
+    input  logic          [  EntryIdxWidth-1:0]                      issue_slot_i,
+    input  logic          [        PerKind-1:0]                      data_pick_i,
+    output logic          [  LineMaskWidth-1:0]                      issue_mask_o,
+    output logic          [  LineDataWidth-1:0]                      issue_data_o,
+    input  logic                                                     outcome_valid_i,
+    input  logic          [  EntryIdxWidth-1:0]                      outcome_slot_i,
+    input  logic                                                     outcome_free_i,
+    input  logic                                                     outcome_wait_any_i,
+    input  logic                                                     outcome_wait_mshr_i,
+    input  logic                                                     outcome_retry_i,
+    input  logic          [   MshrIdxWidth-1:0]                      outcome_wait_idx_i,
+    input  logic          [   Cfg.NumMshrs-1:0]                      mshr_release_i,
+    output logic                                                     idle_o
 );
 
   localparam int unsigned NumPorts = Cfg.NumReqPorts;
   localparam int unsigned Depth = Cfg.ReqBufDepth;
   localparam int unsigned DepthBits = $clog2(Depth);
+  localparam int unsigned PortEntries = NumReqKinds * Depth;
   localparam int unsigned SliceBits = $clog2(Cfg.NumSlices);
-
-  function automatic int unsigned entry_index(int unsigned kind, int unsigned port, int unsigned k);
-    return kind * PerKind + port * Depth + k;
-  endfunction
-
-  function automatic logic line_bank(logic [LineAddrWidth-1:0] line);
-    return line[SliceBits];
-  endfunction
-
-  // Some 64-bit word is neither untouched nor fully written
-  function automatic logic mask_partial(logic [LineMaskWidth-1:0] mask);
-    logic partial;
-    partial = 1'b0;
-    for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      if ((mask[word*8+:8] != 8'h00) && (mask[word*8+:8] != 8'hff)) begin
-        partial = 1'b1;
-      end
-    end
-    return partial;
-  endfunction
 
   // One write entry's line and byte mask
   typedef struct packed {
@@ -78,16 +61,28 @@ module hyd_req_buf
     logic [LineDataWidth-1:0] data;
   } write_line_t;
 
+  function automatic int unsigned entry_index(int unsigned kind, int unsigned port, int unsigned k);
+    return kind * PerKind + port * Depth + k;
+  endfunction
+
+  function automatic int unsigned entry_port(int unsigned i);
+    return (i % PerKind) / Depth;
+  endfunction
+
+  function automatic logic line_bank(logic [LineAddrWidth-1:0] line);
+    return line[SliceBits];
+  endfunction
+
   hyd_line_info_t info_q[NumEntries];
   logic [NumEntries-1:0] valid_q;
   logic [NumEntries-1:0] inflight_q;
-  logic [NumEntries-1:0] partial_q;
   logic [NumEntries-1:0] full_q;
   logic [NumEntries-1:0] wait_any_q;
   logic [NumEntries-1:0] wait_mshr_q;
   logic [NumEntries-1:0] wb_need_q;
   logic [NumEntries-1:0][MshrIdxWidth-1:0] wait_idx_q;
-  logic [NumEntries-1:0][Depth-1:0] dep_q;
+  logic [NumEntries-1:0][PortEntries-1:0] dep_q;
+  logic [NumEntries-1:0][Depth-1:0] order_q;
   logic [Cfg.NumMshrs-1:0] release_q;
   logic [Cfg.NumMshrs-1:0] release_q2;
 
@@ -97,7 +92,7 @@ module hyd_req_buf
   logic [NumPorts-1:0] arrive_has_slot;
   logic [NumEntries-1:0] arrive;
   logic [NumEntries-1:0] freeing;
-  logic [NumPorts-1:0][Depth-1:0] dep_new;
+  logic [NumPorts-1:0][PortEntries-1:0] dep_new;
   logic [NumPorts-1:0][LineMaskWidth-1:0] port_mask;
   logic [NumPorts-1:0][LineDataWidth-1:0] port_data;
 
@@ -128,27 +123,40 @@ module hyd_req_buf
     end
   end
 
-  // Older write entries of the same port to the same line
+  // Older entries of the same port to the same line: writes for every arrival,
+  // reads for a write
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       dep_new[port] = '0;
-      for (int unsigned k = 0; k < Depth; k++) begin
-        if (valid_q[PerKind+port*Depth+k] && !freeing[PerKind+port*Depth+k] &&
-            (info_q[PerKind+port*Depth+k].line == req_i[port].line)) begin
-          dep_new[port][k] = 1'b1;
+      for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+        for (int unsigned k = 0; k < Depth; k++) begin
+          if (valid_q[entry_index(
+                  kind, port, k
+              )] && !freeing[entry_index(
+                  kind, port, k
+              )] && (info_q[entry_index(
+                  kind, port, k
+              )].line == req_i[port].line) && ((kind == KindWrite) || arrive_kind[port])) begin
+            dep_new[port][kind*Depth+k] = 1'b1;
+          end
         end
       end
     end
   end
 
   // Entry views: the stored request, or the one arriving now. An arrival may
-  // issue at once only while its port has no write entry in the bank, which
+  // issue at once only while no stored entry of its port could hold it (a
+  // write of the port for a read, any entry of the port for a write), which
   // keeps the same-line compare off the issue path.
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
-      automatic int unsigned port = (i % PerKind) / Depth;
+      automatic int unsigned port = entry_port(i);
       automatic logic [Depth-1:0] port_writes;
+      automatic logic [Depth-1:0] port_reads;
+      automatic logic [Depth-1:0] same_kind;
       port_writes = valid_q[entry_index(KindWrite, port, 0)+:Depth];
+      port_reads  = valid_q[entry_index(KindRead, port, 0)+:Depth];
+      same_kind   = valid_q[(i/Depth)*Depth+:Depth];
       view_o[i]   = '0;
       if (valid_q[i]) begin
         view_o[i].write = info_q[i].write;
@@ -162,16 +170,16 @@ module hyd_req_buf
         view_o[i].window_hit = info_q[i].window_hit;
         view_o[i].event_id = info_q[i].event_id;
         view_o[i].event_en = info_q[i].event_en;
-        partial_o[i] = partial_q[i];
         full_o[i] = full_q[i];
         blocked_o[i] = |dep_q[i];
+        ahead_o[i] = same_kind & order_q[i];
       end else begin
         view_o[i] = req_i[port];
         view_o[i].mask = '0;
         view_o[i].data = '0;
-        partial_o[i] = mask_partial(req_i[port].mask);
         full_o[i] = &req_i[port].mask;
-        blocked_o[i] = port_writes != '0;
+        blocked_o[i] = (port_writes != '0) || ((i >= PerKind) && (port_reads != '0));
+        ahead_o[i] = same_kind;
       end
     end
   end
@@ -198,32 +206,42 @@ module hyd_req_buf
     if (!rst_ni) begin
       valid_q <= '0;
       inflight_q <= '0;
-      partial_q <= '0;
       full_q <= '0;
       wait_any_q <= '0;
       wait_mshr_q <= '0;
       wait_idx_q <= '0;
       wb_need_q <= '0;
       dep_q <= '0;
+      order_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NumEntries; i++) begin
-        automatic int unsigned port = (i % PerKind) / Depth;
+        automatic int unsigned port = entry_port(i);
+        automatic int unsigned group = (i / Depth) * Depth;
         if (wait_mshr_q[i] && mshr_release_i[wait_idx_q[i]]) begin
           wait_mshr_q[i] <= 1'b0;
         end
+        for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
+          for (int unsigned k = 0; k < Depth; k++) begin
+            if (freeing[entry_index(kind, port, k)]) begin
+              dep_q[i][kind*Depth+k] <= 1'b0;
+            end
+          end
+        end
+
+        // A new entry is the youngest of its port and kind
+        for (int unsigned k = 0; k < Depth; k++) begin
+          if (arrive[group+k]) begin
+            order_q[i][k] <= 1'b0;
+          end
+        end
         if (arrive[i]) begin
           valid_q[i] <= 1'b1;
-          partial_q[i] <= mask_partial(req_i[port].mask);
           full_q[i] <= &req_i[port].mask;
           dep_q[i] <= dep_new[port];
+          order_q[i] <= valid_q[group+:Depth];
           wait_any_q[i] <= 1'b0;
           wait_mshr_q[i] <= 1'b0;
           wb_need_q[i] <= 1'b0;
-        end
-        for (int unsigned k = 0; k < Depth; k++) begin
-          if (freeing[entry_index(KindWrite, port, k)]) begin
-            dep_q[i][k] <= 1'b0;
-          end
         end
       end
       if (issue_i) begin
@@ -253,7 +271,7 @@ module hyd_req_buf
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       if (arrive[i]) begin
-        info_q[i] <= line_info(req_i[(i%PerKind)/Depth]);
+        info_q[i] <= line_info(req_i[entry_port(i)]);
       end
     end
   end
@@ -327,6 +345,14 @@ module hyd_req_buf
     else $error("hyd_req_buf: entry %0d issued while in flight or blocked", i);
     assert property (outcome_valid_i && (int'(outcome_slot_i) == i) |-> valid_q[i] && inflight_q[i])
     else $error("hyd_req_buf: S1 outcome for entry %0d not in flight", i);
+    // Stored entries of one port and kind are in a strict order
+    for (genvar k = 0; k < Depth; k++) begin : gen_order
+      localparam int unsigned Other = (i / Depth) * Depth + k;
+      if (Other != i) begin : gen_pair
+        assert property (valid_q[i] && valid_q[Other] |-> order_q[i][k] != order_q[Other][i%Depth])
+        else $error("hyd_req_buf: entries %0d and %0d have no arrival order", i, Other);
+      end
+    end
   end
 
   assert property ($onehot0(data_pick_i))

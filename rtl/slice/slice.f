@@ -4,6 +4,7 @@ rtl/slice/hyd_victim_sel.sv
 rtl/slice/hyd_fill_victim.sv
 rtl/slice/hyd_req_buf.sv
 rtl/slice/hyd_wait_queue.sv
+rtl/slice/hyd_bank_resv.sv
 rtl/slice/hyd_bank_issue.sv
 rtl/slice/hyd_tag_arrays.sv
 rtl/slice/hyd_tag_pipe.sv
