@@ -89,8 +89,8 @@ module hyd_wait_queue_prop #(
       .head_o         (head),
       .head_issue_i   (issue_i),
       .head_leave_i   (head_leave),
-      .head_load_o    (),
-      .head_load_age_o(),
+      .order_load_o   (),
+      .order_age_o    (),
       .next_pending_o (next_pending),
       .busy_o         (busy)
   );

@@ -334,8 +334,8 @@ module hyd_bank_issue
       .head_o(head),
       .head_issue_i(head_issue),
       .head_leave_i(head_leave),
-      .head_load_o(head_order_load),
-      .head_load_age_o(head_order_age),
+      .order_load_o(head_order_load),
+      .order_age_o(head_order_age),
       .next_pending_o(head_next_pending),
       .busy_o(queue_busy)
   );
@@ -392,7 +392,7 @@ module hyd_bank_issue
       wait_age[waiter_idx]  = entry_view[PerKind+waiter_idx].age;
     end
     wait_load[HeadWait] = head_order_load;
-    wait_age[HeadWait]  = head_order_load ? head_order_age : head.age;
+    wait_age[HeadWait]  = head_order_age;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       source_age[port] = req_i[port].age;
     end

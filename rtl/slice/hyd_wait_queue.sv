@@ -23,8 +23,8 @@ module hyd_wait_queue
     output hyd_wait_entry_t                    head_o,
     input  logic                               head_issue_i,
     input  logic                               head_leave_i,
-    output logic                               head_load_o,
-    output logic            [    AgeWidth-1:0] head_load_age_o,
+    output logic                               order_load_o,
+    output logic            [    AgeWidth-1:0] order_age_o,
     output logic                               next_pending_o,
     output logic                               busy_o
 );
@@ -154,15 +154,47 @@ module hyd_wait_queue
       .wdata_i(add_entry)
   );
 
-  // The issue stage places a new head in its age order as it loads
-  assign head_load_o = head_take_next || head_take_read || head_take_add;
+  // Stamp of the head's place among the waiters for an MSHR: the head's own,
+  // or while the head is in flight, that of the read behind it. The issue
+  // stage reorders the place whenever the stamp changes.
+  logic head_load;
+  logic behind_load;
+  logic [AgeWidth-1:0] behind_age;
+  logic [AgeWidth-1:0] order_age_q;
+
+  assign head_load = head_take_next || head_take_read || head_take_add;
+  assign behind_load = (head_issue_i || (head_valid_q && head_inflight_q && !head_leave_i)) &&
+      ((head_issue_i && next_valid_q) || next_take_read || next_take_add);
 
   always_comb begin
-    head_load_age_o = add_entry.age;
+    behind_age = add_entry.age;
+    if (next_valid_q) begin
+      behind_age = next_q.age;
+    end else if (read_pending_q) begin
+      behind_age = read_entry.age;
+    end
+  end
+
+  always_comb begin
+    order_age_o = order_age_q;
     if (head_take_next) begin
-      head_load_age_o = next_q.age;
+      order_age_o = next_q.age;
     end else if (head_take_read) begin
-      head_load_age_o = read_entry.age;
+      order_age_o = read_entry.age;
+    end else if (head_take_add) begin
+      order_age_o = add_entry.age;
+    end else if (behind_load) begin
+      order_age_o = behind_age;
+    end
+  end
+
+  assign order_load_o = head_load || behind_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_age_q <= '0;
+    end else begin
+      order_age_q <= order_age_o;
     end
   end
 
@@ -197,6 +229,11 @@ module hyd_wait_queue
   assert property (head_valid_q && !head_inflight_q && !head_q.wait_any &&
                    !mshr_full_i[head_q.wait_idx] |-> head_ready_o)
   else $error("hyd_wait_queue: head with a free MSHR not offered");
+
+  assert property (head_valid_q && !head_inflight_q |-> order_age_q == head_q.age)
+  else $error("hyd_wait_queue: waiter order of the head carries another stamp");
+  assert property (head_valid_q && head_inflight_q && next_valid_q |-> order_age_q == next_q.age)
+  else $error("hyd_wait_queue: waiter order of an in-flight head misses the next read's stamp");
 
   // Every read that enters leaves exactly once; port and reorder tag name it
   localparam int unsigned NumNames = 1 << (PortIdWidth + RobIdxWidth);
