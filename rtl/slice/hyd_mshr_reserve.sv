@@ -6,6 +6,8 @@
 // the cycle after its lookup issues, and the next one is handed over in that
 // cycle. We also tell each queue head whether it may take a spare MSHR without
 // a reservation, and close the pool to new misses while MSHRs are scarce.
+// A freed MSHR skips the pool for one cycle while anyone waits, so a waiter
+// never loses it to a younger miss.
 module hyd_mshr_reserve
   import hyd_pkg::*;
   import hyd_slice_pkg::*;
@@ -56,19 +58,29 @@ module hyd_mshr_reserve
   logic [BanksPerSlice-1:0][IdxBits-1:0] grant_idx;
   logic [BanksPerSlice-1:0] claim_first;
 
+  logic [NumMshrs-1:0] free_q;
+  logic [NumMshrs-1:0] token_held;
+  logic [NumMshrs-1:0] fresh_held;
+
   always_comb begin
-    reserved_o = '0;
+    token_held = '0;
     for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
       if (token_valid_q[bank]) begin
-        reserved_o[IdxBits'(token_idx_q[bank])] = 1'b1;
+        token_held[IdxBits'(token_idx_q[bank])] = 1'b1;
       end
     end
   end
 
+  // An MSHR stays out of the free pool in the cycle it frees while a bank
+  // reports a waiter, so a new miss in S1 can't take it ahead of the waiter
+  // that this cycle's grant serves. Both inputs come from flops.
+  assign fresh_held = (free_i & ~free_q) & {NumMshrs{|waiter_valid_i}};
+  assign reserved_o = token_held | fresh_held;
+
   // An MSHR that S1 may take from the free pool this cycle is left alone, so
   // a reservation never races an allocation. Both inputs come from flops.
   always_comb begin
-    candidate = free_i & ~reserved_o;
+    candidate = free_i & ~token_held;
     for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
       if (pool_intent_i[bank]) begin
         candidate[IdxBits'(pool_idx_i[bank])] = 1'b0;
@@ -131,7 +143,9 @@ module hyd_mshr_reserve
       token_idx_q    <= '0;
       head_take_ok_q <= '0;
       pool_closed_q  <= 1'b0;
+      free_q         <= '1;
     end else begin
+      free_q <= free_i;
       for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
         if (grant[bank]) begin
           token_valid_q[bank] <= 1'b1;
