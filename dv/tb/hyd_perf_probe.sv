@@ -14,6 +14,8 @@ package hyd_perf_probe_pkg;
   longint write_first[string];
   longint write_repeat[string];
   longint fill_issues[string];
+  longint own_sub_waits[string];
+  longint other_sub_waits[string];
 
   // One read line request on its way through the block, by (port, tag)
   typedef struct {
@@ -52,6 +54,8 @@ package hyd_perf_probe_pkg;
     write_first.delete();
     write_repeat.delete();
     fill_issues.delete();
+    own_sub_waits.delete();
+    other_sub_waits.delete();
     counting = 1'b1;
   endfunction
 
@@ -169,12 +173,16 @@ package hyd_perf_probe_pkg;
   endfunction
 endpackage
 
-// Issue stage of one bank: utilization, repeated lookups and the issue of each traced read
+// Issue stage of one bank: utilization, repeated lookups, waits on the array
+// reservations of each sub-bank, and the issue of each traced read
 module hyd_perf_probe #(
     parameter int unsigned Ports = 4,
     parameter int unsigned PortWidth = 2,
     parameter int unsigned TagWidth = 6,
-    parameter int unsigned LineWidth = 34
+    parameter int unsigned LineWidth = 34,
+    parameter int unsigned Slots = 33,
+    parameter int unsigned TagSpan = 2,
+    parameter int unsigned DataSpan = 4
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
@@ -186,9 +194,25 @@ module hyd_perf_probe #(
     input logic                                   issue_fill_i,
     input logic                   [PortWidth-1:0] issue_port_i,
     input logic                   [ TagWidth-1:0] issue_tag_i,
-    input logic                   [LineWidth-1:0] issue_line_i
+    input logic                   [LineWidth-1:0] issue_line_i,
+    input logic                   [    Slots-1:0] ready_i,
+    input logic                   [    Slots-1:0] resv_ok_i,
+    input logic                   [    Slots-1:0] slot_sub_i,
+    input logic                                   fill_ready_i,
+    input logic                                   fill_ok_i,
+    input logic                                   fill_sub_i,
+    input logic                   [1:0][TagSpan-1:0] tag_claim_i,
+    input logic                   [1:0][DataSpan-1:0] data_claim_i
 );
   string bank_name;
+
+  // A candidate held by the array reservations waited on its own sub-bank when
+  // that sub-bank has a claim on a cycle the candidate needs (the tag RAM now,
+  // the data array two cycles on, and three for a fill pass), and otherwise on
+  // the other sub-bank.
+  function automatic bit own_claim(bit sub, bit fill);
+    return tag_claim_i[sub][0] || data_claim_i[sub][2] || (fill && data_claim_i[sub][3]);
+  endfunction
 
   // Looked up since the request arrived: reads by (port, tag), writes by (port, line)
   bit read_seen[int][int];
@@ -220,6 +244,20 @@ module hyd_perf_probe #(
         if (issue_i) hyd_perf_probe_pkg::issue_cycles[bank_name] += 1;
         if (issue_i && issue_fill_i) begin
           hyd_perf_probe_pkg::count(hyd_perf_probe_pkg::fill_issues, bank_name);
+        end
+        begin
+          bit own;
+          bit other;
+          own   = fill_ready_i && !fill_ok_i && own_claim(fill_sub_i, 1'b1);
+          other = fill_ready_i && !fill_ok_i && !own_claim(fill_sub_i, 1'b1);
+          for (int s = 0; s < int'(Slots); s++) begin
+            if (ready_i[s] && !resv_ok_i[s]) begin
+              if (own_claim(slot_sub_i[s], 1'b0)) own = 1'b1;
+              else other = 1'b1;
+            end
+          end
+          if (own) hyd_perf_probe_pkg::count(hyd_perf_probe_pkg::own_sub_waits, bank_name);
+          if (other) hyd_perf_probe_pkg::count(hyd_perf_probe_pkg::other_sub_waits, bank_name);
         end
         if (issue_i && issue_read_i) begin
           if (seen_before(1'b1, issue_port_i, issue_tag_i)) begin
@@ -334,7 +372,10 @@ bind hyd_bank_issue hyd_perf_probe #(
     .Ports($bits(req_valid_i)),
     .PortWidth($bits(s0_o.port)),
     .TagWidth($bits(s0_o.tag)),
-    .LineWidth($bits(s0_o.line))
+    .LineWidth($bits(s0_o.line)),
+    .Slots($bits(ready)),
+    .TagSpan($bits(u_resv.tag_q[0])),
+    .DataSpan($bits(u_resv.data_q[0]))
 ) u_perf_probe (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -346,7 +387,15 @@ bind hyd_bank_issue hyd_perf_probe #(
     .issue_fill_i (s0_o.op == hyd_slice_pkg::OpFill),
     .issue_port_i (s0_o.port),
     .issue_tag_i  (s0_o.tag),
-    .issue_line_i (s0_o.line)
+    .issue_line_i (s0_o.line),
+    .ready_i      (ready),
+    .resv_ok_i    (resv_ok),
+    .slot_sub_i   (slot_sub),
+    .fill_ready_i (fill_ready),
+    .fill_ok_i    (u_resv.ok_o[hyd_slice_pkg::sub_bank(Cfg, fill_line_i)][hyd_slice_pkg::ResvFill]),
+    .fill_sub_i   (hyd_slice_pkg::sub_bank(Cfg, fill_line_i)),
+    .tag_claim_i  (u_resv.tag_q),
+    .data_claim_i (u_resv.data_q)
 );
 
 bind hyd_port hyd_perf_port_probe u_perf_port_probe (

@@ -245,7 +245,9 @@ class hyd_test_load_80 extends hyd_test_base;
   // Issues per cycle in each bank, with lookups repeated for the same request counted apart
   function void report_banks(string phase, real busiest);
     real worst_repeat;
+    longint worst_other_sub;
     worst_repeat = 0.0;
+    worst_other_sub = 0;
     foreach (hyd_perf_probe_pkg::window_cycles[bank]) begin
       longint cycles;
       longint issues;
@@ -254,6 +256,8 @@ class hyd_test_load_80 extends hyd_test_base;
       longint write_first;
       longint write_repeat;
       longint fills;
+      longint own_sub;
+      longint other_sub;
       cycles = hyd_perf_probe_pkg::window_cycles[bank];
       issues = hyd_perf_probe_pkg::issue_cycles[bank];
       read_first = probe_count(hyd_perf_probe_pkg::read_first, bank);
@@ -261,12 +265,15 @@ class hyd_test_load_80 extends hyd_test_base;
       write_first = probe_count(hyd_perf_probe_pkg::write_first, bank);
       write_repeat = probe_count(hyd_perf_probe_pkg::write_repeat, bank);
       fills = probe_count(hyd_perf_probe_pkg::fill_issues, bank);
+      own_sub = probe_count(hyd_perf_probe_pkg::own_sub_waits, bank);
+      other_sub = probe_count(hyd_perf_probe_pkg::other_sub_waits, bank);
       if (cycles == 0) continue;
+      if (other_sub > worst_other_sub) worst_other_sub = other_sub;
       if (real'(read_repeat + write_repeat) / real'(cycles) > worst_repeat) begin
         worst_repeat = real'(read_repeat + write_repeat) / real'(cycles);
       end
       tb_info($sformatf(
-              "load %s bank %s: %0.3f issues per cycle; reads %0.3f first and %0.3f repeated, writes %0.3f first and %0.3f repeated, fill passes %0.3f, other %0.3f",
+              "load %s bank %s: %0.3f issues per cycle; reads %0.3f first and %0.3f repeated, writes %0.3f first and %0.3f repeated, fill passes %0.3f, other %0.3f; held by array reservations of its own sub-bank %0d cycles, of the other sub-bank %0d cycles",
               phase,
               bank,
               real'(issues) / real'(cycles),
@@ -276,12 +283,16 @@ class hyd_test_load_80 extends hyd_test_base;
               real'(write_repeat) / real'(cycles),
               real'(fills) / real'(cycles),
               real'(issues - read_first - read_repeat - write_first - write_repeat - fills) /
-                  real'(cycles)
+                  real'(cycles),
+              own_sub,
+              other_sub
               ));
     end
     tb_measure(phase == "mixed" ? "bank_utilization_max" :
                    $sformatf("bank_utilization_max_%s", phase), busiest, "");
     tb_measure($sformatf("repeated_lookups_per_cycle_max_%s", phase), worst_repeat, "");
+    tb_measure($sformatf("other_sub_bank_wait_cycles_max_%s", phase), real'(worst_other_sub),
+               "cycles");
   endfunction
 
   function longint probe_count(ref longint counts[string], input string bank);
