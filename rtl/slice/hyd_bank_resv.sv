@@ -94,22 +94,11 @@ module hyd_bank_resv
   // cycle, the data array from S2 on and, for initialization, the state write
   // port in its issue cycle. Later cycles of the pattern were claimed by no
   // earlier operation, so they need no check.
-  // The tag RAM and data array of a bank are still one RAM each, so a claim in
-  // either sub-bank holds the candidates of both.
-  logic [ TagSpan-1:0] tag_seen;
-  logic [DataSpan-1:0] data_seen;
-
   always_comb begin
-    tag_seen  = '0;
-    data_seen = '0;
     for (int unsigned sub = 0; sub < SubBanks; sub++) begin
-      tag_seen  = tag_seen | tag_next[sub];
-      data_seen = data_seen | data_next[sub];
-    end
-    for (int unsigned sub = 0; sub < SubBanks; sub++) begin
-      automatic logic tag_free = !tag_seen[0];
-      automatic logic data_free = !data_seen[DataFirst];
-      automatic logic install_free = !data_seen[DataInstall];
+      automatic logic tag_free = !tag_next[sub][0];
+      automatic logic data_free = !data_next[sub][DataFirst];
+      automatic logic install_free = !data_next[sub][DataInstall];
       ok_next[sub][ResvLookup] = tag_free && data_free;
       ok_next[sub][ResvPartial] = tag_free && data_free;
       ok_next[sub][ResvFill] = tag_free && data_free && install_free;
@@ -143,10 +132,12 @@ module hyd_bank_resv
   for (genvar sub = 0; sub < SubBanks; sub++) begin : gen_sub_assert
     assert property (issue_i && (sub_i == 1'(sub)) |-> ok_q[sub][kind_i])
     else $error("hyd_bank_resv: operation issued into a reserved cycle of sub-bank %0d", sub);
-    assert property (issue_i |-> !tag_q[sub][0])
-    else $error("hyd_bank_resv: tag RAM used twice");
-    assert property (issue_i |-> (data_claims(kind_i) & (DataSpan + 1)'(data_q[sub])) == '0)
-    else $error("hyd_bank_resv: data array claimed twice");
+    assert property (issue_i && (sub_i == 1'(sub)) |-> !tag_q[sub][0])
+    else $error("hyd_bank_resv: tag RAM of sub-bank %0d used twice", sub);
+    assert property (issue_i && (sub_i == 1'(sub)) |-> (data_claims(
+        kind_i
+    ) & (DataSpan + 1)'(data_q[sub])) == '0)
+    else $error("hyd_bank_resv: data array of sub-bank %0d claimed twice", sub);
   end
 
   assert property (issue_i |-> (state_claims(kind_i) & (StateSpan + 1)'(state_q)) == '0)
