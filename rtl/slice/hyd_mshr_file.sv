@@ -199,6 +199,10 @@ module hyd_mshr_file
 
   // Fill pass offered to each bank
   logic [BanksPerSlice-1:0][NumMshrs-1:0] pass_cand;
+  logic [BanksPerSlice-1:0][NumMshrs-1:0] pass_other_sub;
+  logic [BanksPerSlice-1:0][NumMshrs-1:0] pass_req;
+  logic [BanksPerSlice-1:0][SubBanks-1:0] pass_sub_busy;
+  logic [BanksPerSlice-1:0][SubBanks-1:0] pass_sub_busy_q;
   logic [BanksPerSlice-1:0][IdxBits-1:0] pass_grant_idx;
   logic [BanksPerSlice-1:0] pass_grant_valid;
   logic [BanksPerSlice-1:0] pass_take;
@@ -222,6 +226,38 @@ module hyd_mshr_file
     end
   end
 
+  // A bank's passes of one sub-bank must be three cycles apart (the tag write
+  // and the install), and a bank is offered a pass only every other cycle while
+  // both banks have one. So the next offer prefers the sub-bank that the passes
+  // issued now and a cycle ago leave free, and takes the other only when no
+  // pass of a free one is complete.
+  always_comb begin
+    for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+      pass_sub_busy[bank] = pass_sub_busy_q[bank];
+      if (pass_issue_i[bank]) begin
+        pass_sub_busy[bank][sub_bank(Cfg, pass_line_q[bank])] = 1'b1;
+      end
+      for (int unsigned i = 0; i < NumMshrs; i++) begin
+        pass_other_sub[bank][i] = pass_cand[bank][i] &&
+            !pass_sub_busy[bank][sub_bank(Cfg, line_q[i])];
+      end
+      pass_req[bank] = (pass_other_sub[bank] != '0) ? pass_other_sub[bank] : pass_cand[bank];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_sub_busy_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+        pass_sub_busy_q[bank] <= '0;
+        if (pass_issue_i[bank]) begin
+          pass_sub_busy_q[bank][sub_bank(Cfg, pass_line_q[bank])] <= 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_pass_arb
     hyd_rr_arb #(
         .N(NumMshrs),
@@ -229,7 +265,7 @@ module hyd_mshr_file
     ) u_pass_arb (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .req_i(pass_cand[bank]),
+        .req_i(pass_req[bank]),
         .urgent_i('0),
         .advance_i(pass_take[bank]),
         .grant_o(),
