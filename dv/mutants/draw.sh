@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Draws one-line RTL faults into dv/mutants/mutants.tsv: dv/mutants/draw.sh [COUNT]
+# Draws one-line RTL faults into dv/mutants/mutants.tsv: dv/mutants/draw.sh [COUNT [CONTROL]]
 set -euo pipefail
 
 # The first draw writes the table. A later draw only adds rows, on lines that no
@@ -23,8 +23,9 @@ done
 python3 dv/mutants/mutants.py candidates "$table" > "$work/candidates.tsv"
 
 # Half of the rows on control lines (conditions, states, handshakes, credits and
-# enables) and half on the other code lines
-control=$((count / 2))
+# enables) and half on the other code lines, unless CONTROL says how many are
+# control rows, which keeps the table at half after rows have left it
+control=${2:-$((count / 2))}
 other=$((count - control))
 {
   grep -P '^control\t' "$work/candidates.tsv" | shuf -n "$control" --random-source="$random_source"
