@@ -292,27 +292,42 @@ module hyd_bank_issue
 
   // Reads that S1 turned away enter the queue, the head among them
   assign outcome_entry = int'(outcome_q.slot) < NumEntries;
-  assign outcome_head = int'(outcome_q.slot) == HeadSlot;
-  assign outcome_read = int'(outcome_q.slot) < PerKind;
-  assign outcome_port = outcome_head ? head.port : entry_view[EntryIdxWidth'(outcome_q.slot)].port;
+  assign outcome_head  = int'(outcome_q.slot) == HeadSlot;
+  assign outcome_read  = int'(outcome_q.slot) < PerKind;
+
+  // Entry S1 answered, by compare, because the slot code can name entries past
+  // the last one
+  hyd_wait_entry_t outcome_view;
+
+  always_comb begin
+    outcome_view = '0;
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      if (int'(outcome_q.slot) == i) begin
+        outcome_view = '{
+            line: entry_view[i].line,
+            port: entry_view[i].port,
+            tag: entry_view[i].tag,
+            age: entry_view[i].age,
+            crit_beat: entry_view[i].crit_beat,
+            part: entry_view[i].part,
+            stash: entry_view[i].stash,
+            window_hit: entry_view[i].window_hit,
+            wait_any: 1'b0,
+            wait_idx: '0
+        };
+      end
+    end
+    outcome_view.wait_any = outcome_q.wait_any;
+    outcome_view.wait_idx = outcome_q.wait_idx;
+  end
+
+  assign outcome_port = outcome_head ? head.port : outcome_view.port;
   assign queue_push = outcome_q.valid && !outcome_q.accept && (outcome_read || outcome_head);
   assign queue_requeue = outcome_head;
   assign head_leave = outcome_q.valid && outcome_head;
 
   always_comb begin
-    automatic logic [EntryIdxWidth-1:0] turned = EntryIdxWidth'(outcome_q.slot);
-    queue_entry = '{
-        line: entry_view[turned].line,
-        port: entry_view[turned].port,
-        tag: entry_view[turned].tag,
-        age: entry_view[turned].age,
-        crit_beat: entry_view[turned].crit_beat,
-        part: entry_view[turned].part,
-        stash: entry_view[turned].stash,
-        window_hit: entry_view[turned].window_hit,
-        wait_any: outcome_q.wait_any,
-        wait_idx: outcome_q.wait_idx
-    };
+    queue_entry = outcome_view;
     if (outcome_head) begin
       queue_entry = head;
       queue_entry.wait_any = outcome_q.wait_any;
@@ -484,6 +499,16 @@ module hyd_bank_issue
   assign wbb_ok_other = wbb_walker_first_i ? wbb_spare_i : wbb_ok_i;
 
   // Hold rules other than the array reservations
+  // Read credit flags padded to every port code for the queue head's port
+  logic [(1<<PortIdWidth)-1:0] head_credit_ok;
+
+  always_comb begin
+    head_credit_ok = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      head_credit_ok[port] = rd_credit_q[port] != '0;
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       automatic int unsigned port = (i % PerKind) / Depth;
@@ -498,7 +523,7 @@ module hyd_bank_issue
     end
     ready[HeadSlot] = init_done_i && head_ready &&
         (!head.wait_any || (token_usable && oldest_waiter[HeadWait]) || head_take) &&
-        (rd_credit_q[head.port] != '0) && !set_busy(hazard_q, bank_set(head.line));
+        head_credit_ok[head.port] && !set_busy(hazard_q, bank_set(head.line));
     fill_ready = init_done_i && fill_valid_i && !fill_hold_i &&
         !set_busy(hazard_q, bank_set(fill_line_i));
     walk_ready = walk_valid_i && !set_busy(hazard_q, bank_set(walk_line_i));
@@ -511,7 +536,8 @@ module hyd_bank_issue
     end
     candidate = ready & resv_ok;
     fill_candidate = fill_ready && sub_ok[sub_bank(Cfg, fill_line_i)][ResvFill];
-    walk_candidate = walk_ready && sub_ok[sub_bank(Cfg, walk_line_i)][walk_kind];
+    walk_candidate = walk_ready && ((walk_op_i == OpInit) ? sub_ok[sub_bank(Cfg, walk_line_i)][
+                                    ResvInit] : sub_ok[sub_bank(Cfg, walk_line_i)][ResvWalk]);
   end
 
   always_comb begin

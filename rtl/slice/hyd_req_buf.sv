@@ -86,6 +86,13 @@ module hyd_req_buf
   logic [Cfg.NumMshrs-1:0] release_q;
   logic [Cfg.NumMshrs-1:0] release_q2;
 
+  // Releases padded to every MSHR index code
+  logic [(1<<MshrIdxWidth)-1:0] release_now;
+  logic [(1<<MshrIdxWidth)-1:0] release_seen;
+
+  assign release_now  = (1 << MshrIdxWidth)'(mshr_release_i);
+  assign release_seen = (1 << MshrIdxWidth)'(release_q | release_q2);
+
   logic [NumPorts-1:0] arrive_port;
   logic [NumPorts-1:0] arrive_kind;
   logic [NumPorts-1:0][DepthBits-1:0] arrive_slot;
@@ -217,7 +224,7 @@ module hyd_req_buf
       for (int unsigned i = 0; i < NumEntries; i++) begin
         automatic int unsigned port = entry_port(i);
         automatic int unsigned group = (i / Depth) * Depth;
-        if (wait_mshr_q[i] && mshr_release_i[wait_idx_q[i]]) begin
+        if (wait_mshr_q[i] && release_now[wait_idx_q[i]]) begin
           wait_mshr_q[i] <= 1'b0;
         end
         for (int unsigned kind = 0; kind < NumReqKinds; kind++) begin
@@ -257,8 +264,7 @@ module hyd_req_buf
           // A release seen since the lookup means the MSHR already moved on
           wait_any_q[outcome_slot_i] <= outcome_wait_any_i;
           wait_mshr_q[outcome_slot_i] <= outcome_wait_mshr_i &&
-              !mshr_release_i[outcome_wait_idx_i] && !release_q[outcome_wait_idx_i] &&
-              !release_q2[outcome_wait_idx_i];
+              !release_now[outcome_wait_idx_i] && !release_seen[outcome_wait_idx_i];
           wait_idx_q[outcome_slot_i] <= outcome_wait_idx_i;
           if (outcome_retry_i) begin
             wb_need_q[outcome_slot_i] <= 1'b1;

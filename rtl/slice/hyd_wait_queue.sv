@@ -69,10 +69,15 @@ module hyd_wait_queue
   assign read_entry = hyd_wait_entry_t'(ram_rdata);
   assign others_waiting = next_valid_q || read_pending_q || (ram_count_q != '0);
 
+  // Full flags padded to every MSHR index code
+  logic [(1<<MshrIdxWidth)-1:0] full_padded;
+
+  assign full_padded = (1 << MshrIdxWidth)'(mshr_full_i);
+
   // Head back to the tail while its MSHR is still full; a push from S1 has the
   // write port first
   assign rotate = head_valid_q && !head_inflight_q && !head_q.wait_any &&
-      mshr_full_i[head_q.wait_idx] && others_waiting && !push_i;
+      full_padded[head_q.wait_idx] && others_waiting && !push_i;
 
   assign add = push_i || rotate;
   assign add_entry = push_i ? push_entry_i : head_q;
@@ -200,7 +205,7 @@ module hyd_wait_queue
 
   assign head_valid_o = head_valid_q && !head_inflight_q;
   assign head_o = head_q;
-  assign head_ready_o = head_valid_o && (head_q.wait_any || !mshr_full_i[head_q.wait_idx]);
+  assign head_ready_o = head_valid_o && (head_q.wait_any || !full_padded[head_q.wait_idx]);
   assign busy_o = head_valid_q || others_waiting;
 
   // The head is in flight and another read will take its place
