@@ -52,8 +52,11 @@ FLATTEN = flatten() { \
   done < "$$1"; \
 }
 
-# $(call flist,BUILD): writes $(OUT)/flist/BUILD.f, failing on a missing file
-flist = $(FLATTEN); mkdir -p $(OUT)/flist && flatten rtl/hyd_$(1).f > $(OUT)/flist/$(1).f
+# $(call flist,BUILD): writes $(OUT)/flist/BUILD.f, failing on a missing file. The
+# list is written aside and moved in place, because checks that run at the same
+# time read it.
+flist = $(FLATTEN); mkdir -p $(OUT)/flist && flatten rtl/hyd_$(1).f > $(OUT)/flist/$(1).f.$$$$ && \
+  mv $(OUT)/flist/$(1).f.$$$$ $(OUT)/flist/$(1).f
 
 # $(call check,GROUP,NAME,COMMAND): runs one check, with its log under
 # $(OUT)/log/GROUP and its result under $(OUT)/results/GROUP
