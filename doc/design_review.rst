@@ -80,7 +80,7 @@ Plan review
      - No reservation at issue. Requests stay in their buffers until the
        pipeline accepts them, so a hit passes misses to other lines, and
        the age bound covers fill passes and the walker.
-     - ``load_80`` with its miss-heavy phase (known failure).
+     - ``load_80`` with its miss-heavy phase.
    * - DR-6
      - A dirty cap below the slice count gives a per-slice share of zero.
        The partition counted as at its cap forever, and the walker took a
@@ -88,10 +88,12 @@ Plan review
      - serious
      - A zero share means every dirtying write is written through. The
        walker's guaranteed slot needs a nonzero dirty count at the cap.
-     - ``dr06_small_caps`` (known failure on hit waits),
-       ``dr06_small_caps_paced`` (the same caps under the paced load), slice
+     - ``dr06_small_caps_paced`` (the same caps under the paced load), slice
        unit test ``caps``, throttle unit benches ``part_counters`` and
-       ``maint_ctrl``.
+       ``maint_ctrl``. ``dr06_small_caps`` is a known failure on hit waits
+       of 93 to 110 cycles in ``make test``, because its unpaced narrow
+       bursts keep R busy and a narrow piece holds R for up to 64 beats,
+       beyond the paced full-width load of the bound.
    * - DR-7
      - FLUSH_ALL issued at the cap while writes continue. Once the partition
        fell below the cap the walker lost its slot and ranked last, so the
@@ -151,8 +153,7 @@ Plan review
      - serious
      - Two banks per slice by set bit 0, a write enable per 64-bit word, and
        line state in a 1R1W array.
-     - ``load_80``, reporting each bank's utilization (known failure on hit
-       waits).
+     - ``load_80``, reporting each bank's utilization.
    * - DR-14
      - With 2,048 dirty lines per slice packed into a few page colors, the
        walker spent 500 to 900 cycles reading clean sets, and FLUSH_ALL took
@@ -266,8 +267,8 @@ Second review
      - R beats of different ARIDs may interleave at the line boundaries of a
        burst, and the beats of one line piece are never split. The load
        test includes multi-line bursts.
-     - ``sr6_burst_interleave``, ``load_80`` (known failure), the
-       hit-passes-miss check of the port unit testbench.
+     - ``sr6_burst_interleave``, ``load_80``, the hit-passes-miss check of
+       the port unit testbench.
 
 Hit path under load
 -------------------
@@ -322,7 +323,8 @@ again by reading the requirements and the plan.
      - serious
      - The load is paced. A port offers its next read of n lines 2.5 n
        cycles after the previous read (writes alike), with n, address and ID
-       random. R serves the oldest first. The bound is kept.
+       random. R serves the oldest first (replaced by turns by ARID, see
+       RR-1). The bound is kept.
      - ``load_80`` (R-channel share of the worst hit's wait),
        ``idle_hit_latency``.
    * - HR-5
@@ -484,8 +486,9 @@ with the fixes below, and P4 was built only where the findings allow it.
        first.
      - minor
      - P1 was not built. First-ready order would be needed in the slice
-       queues and the return as well, and the bound stays listed as missed.
-     - ``load_80`` (known)
+       queues and the return as well. The round-robin rebuild later served
+       every stage in turn (see RR-1 to RR-4), and the bound is now met.
+     - ``load_80``
    * - CR-3
      - With P2 the wait of a hit behind a full reorder buffer moves in front
        of the AR handshake, where the bound does not count it.
@@ -493,7 +496,7 @@ with the fixes below, and P4 was built only where the findings allow it.
      - ``load_80`` also reports the worst hit counted from ARVALID. With P2
        alone it was 79 cycles in the miss-heavy phase (array), against 99
        before, so the wait fell rather than moved.
-     - ``load_80`` (known)
+     - ``load_80``
    * - CR-4
      - A registered ARREADY must assume the largest burst, or an AR accepted
        into the two-entry queue sees a free count that the AR ahead of it has
@@ -582,9 +585,12 @@ rule (C3). The review found no fault in C2.
        next freed MSHR goes to bank 0 ahead of bank 1's head (stamp 100), and
        bank 0's next head, a younger read, takes it.
      - minor
-     - None yet. The in-flight head slot should carry the stamp of the next
-       queued read. Listed in the README.
-     - not written yet
+     - While the head is in flight, its place among the MSHR waiters carries
+       the stamp of the next queued read, which ``hyd_wait_queue`` asserts.
+       One gap is left. If that read is still being fetched from the queue
+       RAM, the old stamp stands for one cycle.
+     - ``hr7_head_rotation`` and ``hr2_mshr_reservation``, which pass on
+       both builds
    * - CR-13
      - The plan's text counts a queue head waiting for a merge slot as a
        waiter, so a freed MSHR reserved for it would stay unused for a whole
@@ -599,9 +605,12 @@ rule (C3). The review found no fault in C2.
        S1 allocates from the pool before the reservation unit sees the freed
        MSHR, so a waiting read loses it to a younger write.
      - minor
-     - None yet. The wait stays bounded, because a write that finds no MSHR
-       waits behind the read. Listed in the README.
-     - ``hr2_mshr_reservation`` (bound met)
+     - A freed MSHR stays out of the pool in its first free cycle while
+       either bank reports a waiter (``hyd_mshr_reserve``). One gap is left.
+       If neither bank can take the reservation in that cycle, the MSHR goes
+       back to the pool.
+     - ``hr2_mshr_reservation`` and ``hr7_head_rotation``, which pass on
+       both builds
    * - CR-15
      - A single-beat read whose beat is sent on R in the cycle its other
        beat arrives frees its entry through both of the events the room
@@ -620,7 +629,7 @@ rule (C3). The review found no fault in C2.
      - minor
      - ``load_80`` reports the worst hit counted from ARVALID beside the
        bound. The README gives both figures.
-     - ``load_80`` (known)
+     - ``load_80``
 
 
 Review of write-back entry sharing during walks
@@ -769,8 +778,10 @@ fill pass held lookups off for two more cycles. The plan was revised to
 return a whole line per cycle, to serve requesters in turn at issue, in the
 slice's response queues, in the return and on R, and to fix each operation's
 array cycles at issue. The revision was reviewed once, by reading the
-requirements and the plan. The new tests below are written with the RTL of
-the revision, and no result of them is reported here.
+requirements and the plan. The tests of RR-1 to RR-5 were written with the
+RTL of the revision, and each of them passes on both builds in ``make
+test``. The last two rows came later, one from the pipeline model and one
+from a test.
 
 .. list-table::
    :header-rows: 1
@@ -792,7 +803,7 @@ the revision, and no result of them is reported here.
        inherits its turn.
      - ``rr1_arid_fairness`` (a miss with 16 same-ID hits behind it, then a
        hit of another ARID, which waits for a few lines at most),
-       ``load_80``
+       ``load_80``. Both pass.
    * - RR-2
      - With reservations made at issue but an operation's array accesses
        known only in S1, a fill pass finds a dirty victim in S1 and needs the data
@@ -806,7 +817,7 @@ the revision, and no result of them is reported here.
      - ``rr2_fill_dirty_victim_hit`` (a fill pass with a dirty victim, then
        a hit to the same sub-bank in the next cycle),
        ``rr2_partial_write_at_cap`` (a 16-byte write hit at the cap, memory
-       checked after ``flush_done_o``)
+       checked after ``flush_done_o``). Both pass.
    * - RR-3
      - In the miss-heavy phase 0.4 first lookups, 0.11 repeated lookups,
        0.11 read fills, 0.11 fills of full-line write misses and 0.25
@@ -820,7 +831,7 @@ the revision, and no result of them is reported here.
        0.73 of a bank's slots in the array build, and the walker takes slots
        only during maintenance or at a cap.
      - ``load_80``, which reports each bank's issue utilization and the
-       cycles a candidate of one sub-bank waited on the other
+       cycles a candidate of one sub-bank waited on the other. It passes.
    * - RR-4
      - With issue taking ports in turn, oldest first inside a port, port 0
        has four older full-line writes in a bank and then a hit, which waits
@@ -831,7 +842,7 @@ the revision, and no result of them is reported here.
        line.
      - ``rr4_read_passes_writes`` (four writes and then a hit from one port
        to one bank while the other ports keep the bank busy, the hit waiting
-       one turn at issue)
+       one turn at issue). It passes.
    * - RR-5
      - Both banks of a slice check one partition's dirty count against the
        cap in the same cycle, and both turn a line dirty at count 127 of a
@@ -842,4 +853,30 @@ the revision, and no result of them is reported here.
        (see CR-11). The plan now says so.
      - ``rr5_cap_both_banks`` (both banks dirty lines of one partition in
        the same cycle at one below the share, and the dirty count never
-       passes the cap)
+       passes the cap). It passes.
+   * - RR-6
+     - The pipeline model with both sets in one sub-bank. A full-line write
+       miss installs line 0 dirty, and the fill passes of two read misses
+       issue in consecutive cycles, each having reserved only its S3 write.
+       The second pass reads its dirty victim, line 0, at S2 in the cycle
+       in which the first installs its line at S3, so the sub-bank takes
+       two accesses in one cycle.
+     - serious
+     - The RR-2 rule. Every fill pass and every write that is not a full
+       line reserve a read and a later write at issue, whatever S1 decides.
+     - ``rr2_fill_dirty_victim_hit``, ``rr2_partial_write_at_cap``. Pipeline
+       model, rule ``RESERVE_TWO_ACCESSES`` (case 26), and the model run
+       ``pipe_one_sub_bank`` (no error). ``model_two_accesses`` (not written
+       yet).
+   * - RR-7
+     - ``model_park_same_id`` expected four reads of one line to take the
+       merge slots of its miss and return the line before a later write. On
+       the edge build the four come from three ports, and under round robin
+       a later read of another port may take the last slot first. The
+       displaced read then looks up again after the fill and may return the
+       line with the write, which the free order of two ports on one line
+       allows.
+     - minor
+     - The test accepts either whole line image for those reads. No RTL
+       change.
+     - ``model_park_same_id``
