@@ -155,6 +155,9 @@ the units beside the request path.
      - Issue stage of one bank. Fill passes first, then round robin over
        the requesters, set hazard, sub-bank reservations, response credits
        and the bank's oldest MSHR waiter.
+   * - ``hyd_bank_resv``
+     - ``rtl/slice/hyd_bank_resv.sv``
+     - Array reservations of one bank, per sub-bank and operation kind.
    * - ``hyd_req_buf``
      - ``rtl/slice/hyd_req_buf.sv``
      - Read and write entries of every port in one bank, the write data
@@ -384,10 +387,11 @@ ports can be compared. Two stamps compare correctly while they are less than
 ports can have ahead of it in a slice, about ten fill times in the array build
 (3,400 cycles with a 300-cycle memory), so the window leaves room for a memory
 round trip of about 3,000 cycles. A stamp held past the window is ranked
-younger than later arrivals. In the previous design, whose issue stage kept an
-age matrix, a 12-bit count let that matrix form a loop in
-``hr2_mshr_reservation`` on the edge build. No waiter was oldest, none could
-use the reserved MSHR, and the slice stopped.
+younger than later arrivals. The window matters to the issue stage's age
+matrix of the MSHR waiters (see the wait queue). In an earlier design a
+12-bit count let such a matrix form a loop in ``hr2_mshr_reservation`` on the
+edge build. No waiter was oldest, none could use the reserved MSHR, and the
+slice stopped.
 
 A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
@@ -505,11 +509,12 @@ tag). The slices that offer the port a line take turns round robin. A port
 receives about 0.4 lines per cycle at the specification's 80% load, so its
 return link is less than half busy and a line seldom waits for more than one
 turn. The return counts how long each offered line has waited, and a line
-that has waited past a fixed limit goes first, the lowest slice number first
-among several. Lines and acknowledges reach the ports through one register.
-Acknowledges use one lane per slice and are never back-pressured. Read lines
-never wait for space at the port, because the reorder entry was reserved
-before the request left.
+that has waited one cycle per slice (four cycles in the array build, two in
+the edge build) goes first, the lowest slice number first among several.
+Lines and acknowledges reach the ports through one register. Acknowledges use
+one lane per slice and are never back-pressured. Read lines never wait for
+space at the port, because the reorder entry was reserved before the request
+left.
 
 In the previous design the return sent one beat per cycle and took the line
 with the oldest stamp first, so a hit queued behind every older line of its
@@ -533,32 +538,39 @@ read of its port. A write entry keeps its line data and byte mask in flops of
 its port, because all ports can deliver a write to one bank in the same cycle.
 Read entries hold no data. A request stays in its entry until S1 accepts it,
 or for a read, until S1 moves it into the bank's wait queue, and the credit
-returns then. An entry records the older write entries of its port that
-target the same line and waits for them. Nothing else orders the requests of
-one port, because the port itself keeps same-ID reads of one line in order.
+returns then. Within a port, a read waits for the older writes of its line,
+and a write waits for the older reads and writes of its line. Each entry
+records those older entries when it arrives. Nothing else orders the
+requests of one port, because the port itself keeps same-ID reads of one line
+in order.
 
 Each cycle the issue stage picks one operation among the fill pass offered by
-the MSHR file, the walker and the requests. A fill pass goes first. The
-requests form requesters of their own: the read entries of each port, the
-write entries of each port and the head of the wait queue, nine requesters in
-a bank of the array build and seven in the edge build. The requesters with an
+the MSHR file, the walker and the requests. A fill pass that can issue in the
+cycle goes first, except in the walker's guaranteed slot (see below), and a
+fill pass that is held lets the requests go. The requests form requesters of
+their own: the read entries of each port, the write entries of each port and
+the head of the wait queue, nine requesters in a bank of the array build and
+seven in the edge build. The requesters with an
 eligible candidate take turns round robin, and inside a requester the eligible
 entry that arrived first goes. A read may therefore pass older writes of its
 own port, except to the same line, and a hit waits at issue for one turn of
 each other busy requester and for the older reads of its own port in the bank,
 never for a stream of younger requests. A request can issue in the cycle it
 reaches the bank, which the 10-cycle hit needs, and it counts as the youngest
-of its requester. The walker issues in its guaranteed slots, after 16 cycles
-of waiting, or when nothing else is eligible. Stamps play no part in the
-choice. They only pick the waiter that a freed MSHR is reserved for (see the
-wait queue).
+of its requester. An arriving read can do so only while its port has no
+write entry in the bank, and an arriving write only while its port has no
+entry at all there. Otherwise it waits a cycle in its entry. This keeps the
+same-line compare of the arrival off the issue path. The walker issues in its
+guaranteed slots, after 16 cycles of waiting, or when nothing else is
+eligible. Stamps play no part in the choice. They only pick the waiter that a
+freed MSHR is reserved for (see the wait queue).
 
 We give each port's reads and writes requesters of their own because with one
 requester per port a hit that arrives behind four full-line writes of its port
 in the same bank waits for five of the port's turns while the other ports keep
-the bank busy. In the previous design the oldest eligible request went first,
-by an age matrix over the slots, so a hit waited at issue for every older
-request of its bank, including the reads queued for MSHRs.
+the bank busy. In the previous design the oldest eligible request went
+first, so a hit waited at issue for every older request of its bank,
+including the reads queued for MSHRs.
 
 The S1 outcome reaches the entries and the credits one cycle after S1, so a
 write that S1 sends back is eligible again a cycle later, and the partition
@@ -568,8 +580,8 @@ and others may go, when:
 
 - its set has an operation in S1 to S4 that has not yet made its last array
   write (see the table below),
-- it is a buffer entry behind an older write entry of its port to the same
-  line,
+- it is a buffer entry behind an older entry of its port to the same line
+  (a write for a read, a read or a write for a write),
 - it is a write that waits for a particular MSHR to free,
 - it waits for any MSHR and is not the bank's oldest such waiter holding the
   bank's reserved MSHR (see the wait queue),
@@ -585,43 +597,44 @@ Fill passes and the walker are never held by a request-buffer entry. This
 breaks the deadlock where a write waits for an MSHR whose own fill pass waits
 behind that write.
 
-Each operation type uses the bank's RAMs in fixed stages, and its
-data-array accesses are reserved at issue from the type alone.
+Each operation uses the bank's RAMs in fixed stages, so its array cycles
+are reserved at issue from its kind alone (``hyd_resv_e``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Operation
+   * - Kind
+     - Operations
      - Tag RAM
      - Line state
-     - Data array, reserved at issue
+     - Data array
      - Set busy until
-   * - read
+   * - lookup
+     - read, full-line write
      - read S0
      - read S0, write S2
-     - read S2
+     - read or write S2
      - S2
-   * - full-line write
-     - read S0
-     - read S0, write S2
-     - write S2
-     - S2
-   * - any other write
+   * - partial
+     - any write that is not a full line
      - read S0
      - read S0, write S2
      - read S2, write S4
      - S4
-   * - fill pass
+   * - fill
+     - fill pass
      - read S0, write S2
      - read S0, write S2
      - read S2, write S3
      - S3
-   * - walker visit
+   * - walk
+     - walker visit
      - read S0
      - read S0, write S2
      - read S2
      - S3
-   * - initialization
+   * - init
+     - initialization
      - write S0
      - write S0
      - none
@@ -645,6 +658,20 @@ takes a candidate of the other sub-bank meanwhile, so an operation with two
 accesses holds back only half of the bank's sets. The line-state array is
 not split and has one read and one write port. Initialization writes the
 line state at S0, so it waits while another operation is in S2.
+
+``hyd_bank_resv`` keeps the claimed cycles in short shift registers, per
+sub-bank for the tag RAM and data array and per bank for the state write
+port. It answers for the next cycle, from flops, whether a candidate of each
+kind and sub-bank would find its cycles free, so the check adds no logic
+behind the issue choice.
+
+Passes of one sub-bank must be three cycles apart (the tag write at S2 and
+the install at S3), and while both banks have a pass ready the MSHR file
+offers each bank one only every other cycle. An offer in the sub-bank of the
+bank's previous pass would then always be turned down. The MSHR file
+therefore offers each bank's next fill pass in the sub-bank that its last two
+passes leave free, and falls back to the other sub-bank only when no pass of
+a free one is complete (``hyd_mshr_file``).
 
 Fill passes, walker visits and writes that may be written through reserve a
 write-back buffer entry at issue. A write reserves one during a FLUSH_ALL,
@@ -686,8 +713,9 @@ Each bank has a read wait queue. A read that S1 can't give an MSHR or a merge
 slot enters it and frees its read entry, so misses waiting for MSHRs never
 fill a port's read entries and a later hit of the same port gets in. While
 the queue holds a read, every new read of the bank that needs a new MSHR
-enters it too, so reads take MSHRs in arrival order. The queue's own head is
-exempt from this when it issues again. A read that hits or merges into an
+enters it too. The reads of one port therefore take MSHRs in arrival order,
+and reads of different ports in the order their turns at issue brought them
+to S1. The queue's own head is exempt from this when it issues again. A read that hits or merges into an
 MSHR with room goes ahead as usual.
 
 The queue is a FIFO in a 1R1W RAM with a prefetched next entry and a head
@@ -714,11 +742,15 @@ it waits for:
 
 A freed MSHR is reserved for exactly one waiter, so no lookup is lost to a
 race for it. The waiters of a bank are its queue head while it waits for any
-MSHR and its write entries that wait for any MSHR, ordered by their stamps.
-A head that waits for a merge slot is not a waiter. While the head is in
-flight and more reads wait behind it, the head's slot still counts as a waiter
-and keeps the queue's place, because otherwise a younger write would take the
-MSHR in the two cycles before the next head shows.
+MSHR and its write entries that wait for any MSHR, ordered by their stamps in
+an age matrix of the issue stage (17 slots in the array build, the 16 write
+entries and the head, and 13 in the edge build). A head that waits for a
+merge slot is not a waiter. While the head is in flight and more reads wait
+behind it, the head's slot still counts as a waiter and keeps the queue's
+place, because otherwise a younger write would take the MSHR in the two
+cycles before the next head shows. The slot then carries the stamp of the
+next queued read, and ``hyd_wait_queue`` asserts this. If that read is still
+being read from the queue RAM, the slot keeps the old stamp for one cycle.
 
 Each bank reports through a register the stamp of its oldest waiter that its
 reservation does not cover, which is the second oldest while it holds one.
@@ -753,6 +785,12 @@ when its bank has no waiter left.
 
 Reserved MSHRs are kept out of the free pool that other misses allocate from,
 and a reservation never takes an MSHR that S1 may allocate in the same cycle.
+S1 allocates from the pool before ``hyd_mshr_reserve`` sees a freed MSHR, so
+a freed MSHR also stays out of the pool in its first free cycle while either
+bank reports a waiter. Otherwise a new write miss could take it ahead of an
+older waiting read. If neither bank can take the reservation in that cycle,
+the MSHR goes back to the pool.
+
 While either bank has reads in its queue or any waiter, and fewer than eight
 free MSHRs are left unreserved, the pool is closed to new reads. A new read of
 either bank that misses then joins its bank's queue, so it can't take an MSHR
@@ -881,7 +919,7 @@ write-back copy, or at once when it needs no fill. A full-line write that
 merges into an MSHR with a fill outstanding does not complete it, so a late R
 beat can never land in a reused MSHR. The MSHR file offers complete MSHRs to
 their bank by round robin, to one bank per cycle and in turns when both have
-one. The line is read from the line buffers as the pass issues, so it reaches
+one, preferring a free sub-bank (see Banks and issue). The line is read from the line buffers as the pass issues, so it reaches
 S1 with the pass.
 
 In S1 the pass decides the install. Ordinary lines may use the owner's way
@@ -991,10 +1029,13 @@ response only with space in its queue.
 
 A port's three read queues take turns round robin, and the head of the
 chosen queue leaves whole in one cycle when the response return takes it. A
-line that has waited past a fixed limit goes first. A port receives about 0.4
-lines per cycle at the specification's load, so a line seldom waits here for
-more than a turn or two. Acknowledges leave one per cycle, the banks taking
-turns.
+head that has waited 16 cycles (``AgeLimit``) goes first. A port receives
+about 0.4 lines per cycle at the specification's load, so a line seldom waits
+here for more than a turn or two. Acknowledges leave one per cycle, the banks
+taking turns.
+
+Neither wait limit, here or in the return, is reached in the tests, because
+the rotation alone serves every line sooner. The limits are a backstop.
 
 Each read queue keeps its oldest line in a head register, with the other
 entries (three in a hit queue, one in the MSHR queue) in a small store behind
@@ -1286,7 +1327,9 @@ arrays and are left out.
    * - request buffer write data and mask (``hyd_req_buf``)
      - port and bank
      - 4 x 576 = 2,304 / same
-     - Under the limit per port. See the exception below.
+     - Under the limit. Every port can write an entry of the bank in the
+       same cycle, and issue moves the chosen entry, or a write arriving in
+       that cycle, into S0 without a read cycle.
    * - request buffer entry fields (``hyd_req_buf``)
      - bank
      - 32 x 70 = 2,240 / 24 x 70 = 1,680
@@ -1340,22 +1383,16 @@ arrays and are left out.
      - 32 x 49 = 1,568 and 16 x 92 = 1,472 / same
      - Configuration that every port and slice reads at once.
 
-The request buffer of a bank is the one listed exception. Its write data and
-masks are declared as one array of the write entries of all ports, 16 x 576 =
-9,216 bits in the array build (6,912 in the edge build). We count it per port,
-at 2,304 bits, and keep it in flops. Every port can write one entry of the bank
-in the same cycle, so one shared RAM would need a write port per requester
-port, and a RAM per port would be under the limit. Issue also moves the chosen
-entry, or a request arriving in that cycle, into S0 without a read cycle.
-
 Flops and cells per unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table sums the cells and flops of each kind of unit over its instances,
 as ``make synth`` measured them (``units.txt`` in the synthesis folder of each
-build). Flops come from the flat netlist behind the timing figures. The flat
-netlist does not name its logic cells by unit, so the cells come from a second
-synthesis of the same RTL that keeps every module apart. That build has 0.8%
+build). These figures are from the RTL before the round-robin rebuild, and
+they stay so until ``make synth`` is run on this RTL. Flops come from the flat
+netlist behind the timing figures. The flat netlist does not name its logic
+cells by unit, so the cells come from a second synthesis of the same RTL that
+keeps every module apart. That build has 0.8%
 fewer cells than the flat one in the array build (1,890,384 against 1,906,501)
 and 2.1% fewer in the edge build (893,032 against 912,202). A bank counts its
 issue stage, request buffers, wait queue and the tag and data pipelines with
@@ -1448,6 +1485,62 @@ The response queues hold 22% of the flops of the array build, which is 87,184
 flops in 80 queues of at most 2,144 bits each. ``units.txt`` also lists each
 instance and its worst setup slack, by ideal clocks before repair, counted in
 the unit where the path ends.
+
+The units that the round-robin rebuild changed were synthesized on their own
+before and after it. These runs used different methods and no make target
+runs them, so a count compares only with the other count of its row.
+
+.. list-table:: Flops before and after the round-robin rebuild
+   :header-rows: 1
+   :widths: 30 11 17 42
+
+   * - Unit
+     - Before
+     - After
+     - Counted by
+   * - ``hyd_slice_rsp``, one slice
+     - 21,828
+     - 21,192
+     - Yosys ``synth -flatten`` and ``stat``, array configuration, every
+       flip-flop cell.
+   * - ``hyd_rsp_return``
+     - 1,404
+     - 2,276
+     - As above. The register now holds a 520-bit line.
+   * - ``hyd_mshr_file``, one slice
+     -
+     - 2,737 fewer
+     - As above. The response registers were removed.
+   * - ``hyd_port``, whole port
+     - 16,787
+     - 13,358
+     - Synthesis of ``hyd_port`` alone at the slow corner, flop cells per
+       instance.
+   * - reorder buffer (``hyd_port_rob``)
+     - 8,168
+     - 4,803
+     - As above. The age matrix was 4,032 of the flops before.
+   * - parking (``hyd_port_park``)
+     - 4,615
+     - 4,551
+     - As above.
+   * - issue stage (``hyd_bank_issue``, its own flops)
+     - 1,197
+     - 414, and 13 in ``hyd_bank_resv``
+     - Synthesis of ``hyd_bank_issue`` alone, array configuration, flop
+       cells by instance.
+   * - request buffers (``hyd_req_buf``)
+     - 11,952
+     - 12,080
+     - As above.
+   * - wait queue (``hyd_wait_queue``)
+     - 172
+     - 188
+     - As above.
+
+The issue stage still keeps an age matrix, but only for the MSHR waiters
+(see the wait queue). The reorder buffer, the response return and the
+slice's response queues keep none.
 
 Budgets
 -------
@@ -1565,8 +1658,8 @@ A read that finds no MSHR leaves its read entry for the wait queue and a
 write that waits holds only a write entry, so a port's credits never run out
 behind its misses. When the reorder buffer is full an AR waits in front of
 its handshake, which the bound does not count, so ``load_80`` also reports
-the worst hit counted from ARVALID. ``load_80`` has not been run on this
-design yet.
+the worst hit counted from ARVALID. ``load_80`` now meets the bound and
+gates on both builds in ``make test``.
 
 In the miss-heavy phase every MSHR is busy and each freed MSHR is looked up
 again exactly once. A bank of the array build then issues about 0.4 first
@@ -1619,10 +1712,13 @@ phase only to 46 cycles (42 on the edge build), because the slice queues and
 the return still served the oldest first (see Closure changes in the Hydroid
 LLC design review). We therefore changed the service at every stage together.
 
-In the previous design ``dr06_small_caps`` measured hit waits of up to 705
-cycles, but its traffic is not the paced load of the bound. Its unpaced
-narrow and FIXED bursts keep each port's R channel about 97% busy.
-``dr06_small_caps_paced`` runs the same small caps under the paced load.
+``dr06_small_caps`` is not run at the paced load of the bound. Its unpaced
+narrow and FIXED bursts keep each port's R channel about 97% busy, and a
+narrow piece holds R for up to 64 beats where the bound assumes two. Its hits
+waited up to 705 cycles in the previous design and wait 93 to 110 cycles in
+``make test`` runs on this one, so it stays a known failure.
+``dr06_small_caps_paced`` runs the same small caps under the paced
+full-width load and gates on both builds.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its
@@ -1731,7 +1827,7 @@ The estimate leaves out the routed wires. The layout of the slice of the
 previous design misses the slow corner by 75 ps instead of 630, and every
 failing path starts at the request input: a request that issues in its arrival
 cycle has the 1.5 ns left after the input budget to reach a bank's state and
-tag RAM read registers and the issue stage's age matrix.
+tag RAM read registers and the issue stage.
 
 Bank boundary
 ~~~~~~~~~~~~~
