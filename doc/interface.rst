@@ -571,8 +571,10 @@ enforces a share of each limit. The share is the register value shifted right
 by log2 of the number of slices (by 2 in the array build and by 1 in the
 edge build), so the sum over slices never passes the limit. The CNT_VALID,
 CNT_DIRTY and CNT_STASH registers read the sums over the slices. A write miss
-is counted from the cycle its line is installed, which is a few cycles after
-its B for a full-line write and after the fill for a partial one.
+is counted from the cycle its line is installed, which is after the fill for
+a partial write. For a full-line write it is usually a few cycles after its
+B, but after a burst of such misses the count follows the fill passes, which
+can lag the last B by tens of cycles.
 
 CNT_READ_HIT and CNT_READ_MISS count every line piece of a read once, in the
 partition of the request, when its slice settles it. A hit counts a hit, and
@@ -942,8 +944,9 @@ accepts either order and nothing else.
        While a read waits, a newer read of its bank that needs a new MSHR
        waits behind it, and so does a newer read of the other bank while
        fewer than eight of the slice's MSHRs are free and not promised to a
-       waiter. Reads of one bank that need a new MSHR take one in the order
-       they reach the slice. A new write may take any free MSHR that is not
+       waiter. Reads of one port and bank that need a new MSHR take one in
+       the order they reach the slice, and reads of different ports take
+       turns at issue. A new write may take any free MSHR that is not
        promised to a waiter.
    * - A read and a full miss in flight on its line
      - The read waits in the queue until that miss has answered its reads,
