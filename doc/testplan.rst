@@ -159,7 +159,11 @@ Design-review tests
      - WRAP reads and writes at every start offset, size and length.
    * - ``dr06_small_caps``
      - Caps of 0, 1 and 3 under traffic. Every dirtying write is written
-       through, CNT_DIRTY stays 0, and hit waits stay within the bound.
+       through, CNT_DIRTY stays 0, and hit waits stay within the bound. It is
+       a known failure. Its unpaced narrow bursts keep R busy, and a narrow
+       piece holds R for up to 64 beats, beyond the paced full-width load of
+       the bound, so hits wait near a hundred cycles (93 to 110 in ``make
+       test`` runs).
    * - ``dr06_small_caps_paced``
      - Caps of 0, 1 and 3 for partitions 1 to 3, given to 4 KiB pages in
        turn, under the paced 80% load of ``load_80``: a mixed phase of 6,000
@@ -1050,7 +1054,7 @@ builds.
        the caps and the flat model checked throughout
      - ``rel_soak``, ``rel_soak_reset``
    * - The performance targets
-     - ``idle_hit_latency``, ``load_80`` (known), ``window_ack_latency``,
+     - ``idle_hit_latency``, ``load_80``, ``window_ack_latency``,
        ``cq_hit_rate_short``, ``flush_target`` (array build only)
 
 The new tests were run one at a time with
