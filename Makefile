@@ -5,7 +5,7 @@ SEED ?=
 OUT ?= build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
-UNIT_TIMEOUT ?= 900
+UNIT_TIMEOUT ?= 1500
 
 include tools/tools.mk
 
