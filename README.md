@@ -31,10 +31,14 @@ reserved ways and pulse an event output when a completion can be read.
   entry is claimed by an accepted AR, and a younger same-ID read of one line parked
   until the older one's data has arrived.
 - Separate read and write request entries per port in every bank, a read wait queue
-  per bank that takes every read waiting for an MSHR, freed MSHRs reserved for the
-  oldest waiter (one reserved lookup every second cycle per bank, and a queue head
-  may take a spare MSHR), and oldest-first service at issue, in the response return
-  and on R.
+  per bank that takes every read waiting for an MSHR, and freed MSHRs reserved for
+  the oldest waiter. Service is round robin at every stage: at issue (fill passes
+  first, then each port's reads, each port's writes and the wait queue's head in
+  turn), in the slice's response queues, in the response return, which carries a
+  whole line per cycle to each port, and on R, where same-ID chains take turns at
+  line-piece boundaries.
+- Each bank's tag RAM and data array split into two sub-banks, with array
+  reservations fixed at issue and kept per sub-bank.
 - 32 MSHRs per slice with secondary-miss merge, full-line writes allocated without a
   fill, partial writes merged in the MSHR, a 16-entry write-back buffer that misses
   can copy from, and a memory port that holds a fill read behind the B of a write of
@@ -90,76 +94,69 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 
 ## Release
 
-There is no release. Release 1.0 needs `make pnr` and `make elab` to pass. The
-slice missed the slow corner by 75 ps in its last layout, before the constraints
-split the period between units, and several slice lines still read past the end
-of an array (both below), so no release tag was made. Every feature of the specification is built and tested
-at the top level (two rules only in part, listed under known issues), no test
-shows data corruption or a hang, and every other target of the requirements is
-met or listed under known issues.
+There is no release. Release 1.0 needs `make pnr` to pass on the RTL that
+results from the round-robin rebuild, and the slice, the port and the response
+return have not been laid out since. The array build also misses 400 MHz in the
+synthesis estimate after the rebuild (below). Every feature of the
+specification is built and tested at the top level (two rules only in part,
+listed under known issues), and no test shows data corruption or a hang.
 
 ## Measured results
 
 Each figure comes from the make target in the last column (for tests, the test's
-`MEASURE` lines). The RTL of this README is that of commit b884b12, and every
-figure was measured on that RTL. The later commits change how the coverage build draws
-its bursts, the documents, the test list's reasons, the reporting of known runs
-and the gate-level target names, guard the reads past an array's end in the
-registers and the RAM wrappers, and split the period between units in the
-constraints. The layout figures name the commit they were measured on.
+`MEASURE` lines), on the RTL of commit 67c04ba. The later commits change the
+unit benches' time limit, the test list's status of `rr2_fill_dirty_victim_hit`
+and the documents. Rows marked b884b12 were measured on the RTL before the
+rebuild and not again.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
 | first R beat of a read hit on an idle slice, after the AR handshake | 10 cycles | 10 cycles on every port, slice and bank | `idle_hit_latency`, `make test` |
-| worst hit wait under 80% random load, mixed phase | at most 40 cycles | 56 cycles array, 57 edge | `load_80`, `make test` |
-| worst hit wait under 80% load, miss-heavy phase (150-cycle memory, all MSHRs busy) | at most 40 cycles | 93 cycles array, 98 edge | `load_80`, `make test` |
-| the same two worst hits counted from ARVALID instead of the handshake | | 56 and 113 cycles array, 57 and 98 edge | `load_80`, `make test` |
-| busiest bank's issue utilization under 80% load, mixed and miss-heavy phase | | 0.46 and 0.63 array, 0.67 and 0.60 edge | `load_80`, `make test` |
+| worst hit wait under 80% random load, mixed phase | at most 40 cycles | 33 cycles array, 32 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, miss-heavy phase (150-cycle memory, all MSHRs busy) | at most 40 cycles | 30 cycles array, 30 edge | `load_80`, `make test` |
+| the same two worst hits counted from ARVALID instead of the handshake | | 33 and 51 cycles array, 32 and 87 edge | `load_80`, `make test` |
+| busiest bank's issue utilization under 80% load, mixed and miss-heavy phase | | 0.46 and 0.65 array, 0.67 and 0.58 edge | `load_80`, `make test` |
+| cycles a candidate of one sub-bank waited on the other, per bank | | 0 in both phases and builds | `load_80`, `make test` |
+| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load | at most 40 cycles | 30 mixed and 31 miss-heavy array | `dr06_small_caps_paced`, `make test` |
+| hit of another ARID behind a returning miss with 16 same-ID hits queued | at most one line of the chain, 13 cycles | 13 cycles | `rr1_arid_fairness`, `make test` |
+| read hit behind four writes of its own port to one busy bank | one turn per busy requester, 17 cycles | 13 cycles | `rr4_read_passes_writes`, `make test` |
 | B of a stash-window write after WLAST, no other traffic | at most 12 cycles | 6 cycles | `window_ack_latency`, `make test` |
-| completion-queue reads that hit, 24 queues of 256 entries, 60% background load | at least 99.5% of 50,000 | 100% of 50,000 | `cq_hit_rate`, `make cq-hit-rate` |
+| completion-queue reads that hit, 24 queues of 256 entries, 60% background load | at least 99.5% of 50,000 | 100% of 50,000 (b884b12); 100% of the test list's 5,000 on this RTL | `cq_hit_rate`, `make cq-hit-rate`; `cq_hit_rate_short`, `make test` |
 | FLUSH_ALL to last B, 2,048 dirty lines per slice, 60-cycle memory | at most 4,400 cycles | 4,169 spread over all sets, 4,169 packed into eight colors | `flush_target`, `dr14_flush_packed`, `make test` |
-| power-fail flush under continuing write misses | ends | 4,392 cycles | `sr2_power_fail_under_writes`, `make test` |
-| FLUSH_ALL at a dirty cap while every port writes to it, D dirty lines per slice | 4 x D + 1,000 array, 8 x D + 1,000 edge | 374 cycles array (D = 64), 2,939 edge (D = 512) | `dr07_flush_at_cap`, `make test` |
-| fill reads of each edge slice during FLUSH_ALL and CLEAN under reads from every port | reads go on | 1,084 to 1,114 per slice in each walk (7,326 to 7,584 cycles) | `edge_shared_port`, `edge_shared_port_clean`, `make test` |
-| read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,216 array, 2,507 edge | `hr2_mshr_reservation`, `make test` |
-| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | met with 85 ps to spare, 1,906,501 cells, 388,880 flops | `make synth` |
-| edge build, same | 2.5 ns met | met with 92 ps to spare, 912,202 cells, 184,747 flops | `make synth` |
-| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.2% of 1,649 line points, 98.7% of 2,572 branches | `make coverage` |
-| test plan cover points met | every one | 62 of 62 | `make coverage` |
-| mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
+| power-fail flush under continuing write misses | ends | 4,419 cycles | `sr2_power_fail_under_writes`, `make test` |
+| FLUSH_ALL at a dirty cap while every port writes to it, D dirty lines per slice | 4 x D + 1,000 array, 8 x D + 1,000 edge | 392 cycles array (D = 64), 2,955 edge (D = 512) | `dr07_flush_at_cap`, `make test` |
+| fill reads of each edge slice during FLUSH_ALL and CLEAN under reads from every port | reads go on | 1,084 to 1,113 per slice in each walk (7,325 to 7,577 cycles) | `edge_shared_port`, `edge_shared_port_clean`, `make test` |
+| read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,161 array, 2,504 edge | `hr2_mshr_reservation`, `make test` |
+| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 126 ps**, 1,753,343 cells, 357,419 flops | `make synth` |
+| edge build, same | 2.5 ns met | met with 58 ps to spare, 837,013 cells, 167,151 flops | `make synth` |
 
 The synthesis figures are the tool's estimate after buffering. `make synth` also
 writes `units.txt` for each build, with the cells (from a second run that keeps
-every module apart), flops, macros and worst slack of every unit. That slack is
-by ideal clocks before the tool's repair, so it is far below the estimate above
-and only ranks the units. The array build's units, from `make synth`:
+every module apart), flops, macros and worst slack of every unit, by ideal
+clocks before repair, which only ranks the units. The array build's worst path
+runs from a request buffer's valid flags through the issue choice into the
+address of a tag RAM sub-bank, in the cycle of issue. The edge build's units:
 
 | unit (instances) | cells | flops | macros | worst slack before repair |
 |---|---|---|---|---|
-| requester port (4) | 294,938 | 67,128 | 16 | -463 ps |
-| request crossbar (1) | 10,179 | 3,504 | 0 | 494 ps |
-| response return (1) | 4,291 | 1,320 | 0 | 305 ps |
-| slice bank (8) | 615,269 | 130,246 | 896 | -1,488 ps |
-| slice MSHR file (4) | 228,540 | 39,024 | 144 | -1,065 ps |
-| slice response queues (4) | 311,356 | 87,184 | 0 | -131 ps |
-| slice write-back buffer (4) | 32,716 | 8,240 | 104 | -142 ps |
-| rest of the slices (4) | 243,962 | 21,895 | 0 | -569 ps |
-| memory port (4) | 100,368 | 25,038 | 0 | 241 ps |
-| registers (1) | 22,756 | 5,296 | 0 | 31 ps |
-| top (1) | 26,009 | 5 | 0 | 835 ps |
-| all | 1,890,384 | 388,880 | 1,160 | -1,488 ps |
+| requester port (3) | 181,632 | 38,820 | 24 | -559 ps |
+| request crossbar (1) | 5,995 | 2,178 | 0 | 542 ps |
+| response return (1) | 3,271 | 1,620 | 0 | 1,208 ps |
+| slice bank (4) | 225,716 | 50,267 | 448 | -1,204 ps |
+| slice MSHR file (2) | 93,714 | 14,036 | 72 | -572 ps |
+| slice response queues (2) | 112,578 | 31,740 | 0 | 89 ps |
+| slice write-back buffer (2) | 16,179 | 4,113 | 52 | -114 ps |
+| rest of the slices (2) | 123,845 | 11,149 | 0 | -445 ps |
+| memory port (1) | 34,356 | 8,311 | 0 | 327 ps |
+| registers (1) | 20,456 | 4,912 | 0 | 70 ps |
+| top (1) | 18,801 | 5 | 0 | 836 ps |
+| all | 836,543 | 167,151 | 596 | -1,204 ps |
 
-`.ci/run` in a clean clone of b884b12 passed lint (4 checks), test (226 array
-runs with the unit testbenches and 120 edge runs, `load_80` and `dr06_small_caps`
-known on both builds), elab (2) and formal (18). Its coverage step met 99.4% of
-1,649 line points, 98.8% of 2,572 branches and 62 of 62 cover points, but one run
-failed: `stress_maint_chain` on the array build ran past the 900 s limit,
-because that build then sent every `randomize()` call to a solver. The run was
-stopped in its mutants step to free the machine's disk. The coverage build now
-draws its bursts step by step under the same rules (`HYD_HAND_DRAW`, see
-`doc/testplan.rst`), and `make coverage` and `make mutants`, each alone in a
-clean clone of 11a47e6, gave the coverage and mutant rows above. The full
-`.ci/run` was not repeated after that change.
+`.ci/run` in a clean clone of 67c04ba passed lint (4 checks) and the array
+build's 236 other runs with the unit testbenches, and failed one:
+`rr2_fill_dirty_victim_hit` on the array build (a hit waited 42 cycles against
+its bound of 40), which the test list now names as known. The coverage, formal
+and mutant figures of that run are given below once it ended.
 
 ## Layout and gate level
 
@@ -189,7 +186,7 @@ sides. For example, the slice's request input now arrives at 775 ps instead of
 |---|---|---|
 | crossbar to slice | `slice_req_valid_o`, `slice_req_o` | `req_valid_i`, `req_i` |
 | crossbar to requester port | `port_credit_o` | `credit_i` |
-| response return to requester port | `port_rd_valid_o`, `port_rd_beat_o`, `port_ack_valid_o`, `port_ack_o` | `rd_beat_valid_i`, `rd_beat_i`, `ack_valid_i`, `ack_i` |
+| response return to requester port | `port_rd_valid_o`, `port_rd_line_o`, `port_ack_valid_o`, `port_ack_o` | `rd_line_valid_i`, `rd_line_i`, `ack_valid_i`, `ack_i` |
 | registers to requester ports and slices | `reg_cfg_o` | `reg_cfg_i` |
 | power-fail synchronizer to registers and slices | `q_o` | `power_fail_i` |
 | slice (MSHR file) to memory port | `fill_req_valid_o`, `fill_req_o` | `fill_req_valid_i`, `fill_req_i` |
@@ -200,15 +197,16 @@ Each driving output was checked in the RTL and in the unit's synthesized
 netlist, where it is a flop followed by its output inverter. The other outputs
 between units have gates behind their flops and keep 40% on both sides, and
 `syn/hyd.sdc` lists them. The port's line requests and the slice's credits,
-read beats and acknowledges would qualify once they leave flops.
+read lines and acknowledges would qualify once they leave flops.
 
 The figures below come from `make pnr` with `PNR_CORES=3` on 0e2989b, run as
 `PNR_UNITS="mem regs xbar reset_sync power_fail_sync"` and then `PNR_UNITS=port`,
 on a machine shared with other jobs (a load of 20 to 47 on 8 cores), so the run
-times are long. The response return and the slice were not laid out again,
-because the machine was too busy for the slice's hour of layout, and their rows
-(marked b884b12) come from the earlier run with 40% on every port (slack in ps,
-every net routed).
+times are long. The memory port, registers, crossbar and synchronizers have the
+same RTL now. The port, the response return and the slice were rebuilt after
+these runs and have not been laid out since, so their rows (port on 0e2989b,
+the others marked b884b12, from the earlier run with 40% on every port) do not
+describe the current RTL (slack in ps, every net routed).
 
 | unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | run time |
 |---|---|---|---|---|---|---|---|---|---|
@@ -221,12 +219,13 @@ every net routed).
 | reset_sync | 114 | 0 | +103 | +67 | not timed (its input is the asynchronous reset) | +182 | +31 | not timed | 0.3 min |
 | power_fail_sync | 115 | 0 | +619 | +68 | +1,247 / +38 | +703 | +19 | +1,247 / +42 | 0.3 min |
 
-Under the 40% rule the slice missed setup at WC by 75 ps (324 failing
-endpoints, -6.7 ns in total). Every failing path started at the slice's request
-input and ended in a bank's state or tag RAM read register or in the issue
-stage's age matrix, all in the cycle in which a request arrives. The split
-gives these paths 225 ps more, but whether the slice now meets its slow corner
-is known only once it is laid out again.
+Under the 40% rule the slice of b884b12 missed setup at WC by 75 ps (324
+failing endpoints, -6.7 ns in total). Every failing path started at the slice's
+request input and ended in a bank's state or tag RAM read register or in the
+issue stage's age matrix, all in the cycle in which a request arrives. The split
+gives these paths 225 ps more, and the rebuilt issue stage has no such matrix,
+but it also splits each bank's tag RAM into two sub-banks, and whether the
+slice meets its slow corner is known only once it is laid out again.
 
 `make gate` on b884b12 synthesizes the reduced top (1,779,047 cells, 401,429
 flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
@@ -241,49 +240,51 @@ memory at over 10 GB before.
 
 Each of these is open.
 
-- `make pnr` has not passed. Under the 40% port budget the slice missed setup
-  at the slow corner by 75 ps, on paths from its request input. The
-  constraints now split the period between units where the driving output
-  leaves a flop, which gives those paths 225 ps more, but the slice and the
-  response return have not been laid out with them. Every other unit meets
-  both corners with every net routed and no DRC violation.
-- `make elab` fails: 29 lines in six files still read past the end of an
-  array (in `hyd_pkg.sv`, `hyd_bank_issue.sv`, `hyd_mshr_file.sv`,
-  `hyd_req_buf.sv`, `hyd_slice_rsp.sv` and `hyd_wait_queue.sv`), most in the
-  edge build or the reduced configuration, where a port number or an MSHR
-  number has more codes than the array has entries. The index never passes
-  the end in operation, but the netlist is free to return anything there, and
-  the equivalence proofs treat the RTL's X there as any value.
-- Hits wait longer than 40 cycles under 80% load (`load_80`, known in the test
-  list): 56 cycles in the mixed phase and 93 in the miss-heavy phase on the array
-  build (57 and 98 on edge), or 56 and 113 counted from ARVALID. In the mixed
-  phase hits queue in the slice response queue and on R behind older lines,
-  because every stage serves the oldest first. In the miss-heavy phase they wait
-  at issue behind fill passes and the reserved lookups of queued reads. Starting
-  reorder entries in ready order was reviewed and not built, because the slice
-  queues and the return path would need the same order. `doc/architecture.rst`
-  (Budgets, Load) and `doc/design_review.rst` (Closure changes) give the details.
+- The array build misses 400 MHz by 126 ps in the synthesis estimate (`make
+  synth`), on the path from a request buffer's valid flags through the issue
+  choice into the address of a tag RAM sub-bank. Before the round-robin
+  rebuild it met with 85 ps to spare. The edge build meets with 58 ps.
+- `make pnr` has not passed, and the port, the response return and the slice
+  have not been laid out since the rebuild. Under the 40% port budget the
+  previous slice missed setup at the slow corner by 75 ps, on paths from its
+  request input. The constraints now split the period between units where the
+  driving output leaves a flop. The reduced slice now places 96 data macros
+  instead of 32, because each sub-bank of 64 lines takes 24 of the small
+  macros. Every other unit meets both corners with every net routed and no DRC
+  violation.
+- `rr2_fill_dirty_victim_hit` is known on the array build: a read hit offered
+  about ten cycles before the fill of a 16-byte write miss into a set of dirty
+  ways waits 42 cycles against its bound of 40, in 4 of its 48 cases. The
+  stage that holds it has not been traced yet. Data and memory are right.
 - With dirty caps of 0, 1 and 3 and unpaced narrow bursts that keep each port's
-  R channel nearly always busy, hits wait several hundred cycles (536 array and
-  650 edge in `make test`, `dr06_small_caps`, known). R interleaves other IDs only at line-piece
-  boundaries, and this test is not paced like the 80% load of the bound.
-- The reservation loop still has two order faults found by review (CR-12 and
-  CR-14 in `doc/design_review.rst`): an in-flight queue head's slot carries the
-  old head's stamp, and a write miss in S1 can take an MSHR freed in that cycle
-  ahead of a waiting read. Both only delay a waiter within the tested bounds.
+  R channel nearly always busy, hits wait near a hundred cycles (110 array and
+  93 edge in `make test`, `dr06_small_caps`, known). A narrow piece holds R for
+  up to 64 beats, and the bound assumes the paced full-width load
+  (`dr06_small_caps_paced` meets it).
+- Turns on R are taken by same-ID chains. An ARID whose reads have all drained
+  and that reads again starts a new chain, which may take a slot ahead of a
+  waiting chain, so the bound is one piece per other chain rather than per
+  other ARID.
+- The pipeline model's counterexample of two accesses in one sub-bank (case
+  26 in `model/README.rst`) has no directed test of its own yet. The
+  `rr2_*` tests cover the same rule with hits around a fill pass.
+- The reservation fixes of CR-12 and CR-14 leave one-cycle gaps
+  (`doc/design_review.rst`): an in-flight head's place keeps the old stamp while
+  the next read is fetched from the queue RAM, and a freed MSHR goes back to the
+  pool when neither bank can take its reservation in its first cycle.
 - Two paths still cross between the banks of a slice in one cycle, the split of
   the last free MSHR and the partition counters' grants for the last line of a
-  dirty cap, because registering them either refused merges (miss-heavy hit wait
-  122 on edge) or changes the cap rule.
+  dirty cap, because registering them either refused merges or changes the cap
+  rule.
+- The slice queues' and the response return's wait limits are never reached
+  in the tests, because the rotation alone serves every line sooner.
 - The top's own logic besides the synchronizers (the accept flop, the OR of the
   slices' events and the idle AND) and the top's reset tree are not laid out.
   The reset tree has a budget of 1,000 ps in the units' constraints, which no
   layout measures.
-- The proof of the whole reduced top gave no answer (killed for memory), so
-  equivalence is proved unit by unit only.
-- The request buffer's write store is declared as one array of 9,216 bits per
-  bank (2,304 per port), above the 4,096-bit rule for flops, and kept as flops
-  because every port can write an entry in the same cycle.
+- `make gate` and the equivalence proofs were not run on the rebuilt RTL. The
+  proof of the whole reduced top gave no answer before (killed for memory), so
+  equivalence was proved unit by unit only.
 - Counter saturation is not reached at the top level: ERR_COUNT and the hit and
   miss counters are 32 bits wide and any write clears them, so `gaps_counter_exact`
   checks exact counts and only the register unit testbench reaches saturation. A
