@@ -91,7 +91,8 @@ Plan review
      - ``dr06_small_caps_paced`` (the same caps under the paced load), slice
        unit test ``caps``, throttle unit benches ``part_counters`` and
        ``maint_ctrl``. ``dr06_small_caps`` is a known failure on hit waits
-       of 93 to 110 cycles in ``make test``, because its unpaced narrow
+       of 93 to 110 cycles in ``make test`` (218 in the coverage build's
+       draw), because its unpaced narrow
        bursts keep R busy and a narrow piece holds R for up to 64 beats,
        beyond the paced full-width load of the bound.
    * - DR-7

@@ -257,8 +257,9 @@ Each of these is open.
   ways waits 42 cycles against its bound of 40, in 4 of its 48 cases. The
   stage that holds it has not been traced yet. Data and memory are right.
 - With dirty caps of 0, 1 and 3 and unpaced narrow bursts that keep each port's
-  R channel nearly always busy, hits wait near a hundred cycles (110 array and
-  93 edge in `make test`, `dr06_small_caps`, known). A narrow piece holds R for
+  R channel nearly always busy, hits wait one to a few hundred cycles (110
+  array and 93 edge in `make test`, 218 in the coverage build's draw,
+  `dr06_small_caps`, known). A narrow piece holds R for
   up to 64 beats, and the bound assumes the paced full-width load
   (`dr06_small_caps_paced` meets it).
 - Turns on R are taken by same-ID chains. An ARID whose reads have all drained
