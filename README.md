@@ -261,7 +261,12 @@ Each of these is open.
   array and 93 edge in `make test`, 218 in the coverage build's draw,
   `dr06_small_caps`, known). A narrow piece holds R for
   up to 64 beats, and the bound assumes the paced full-width load
-  (`dr06_small_caps_paced` meets it).
+  (`dr06_small_caps_paced` meets it in `make test`).
+- `dr06_small_caps_paced` is known on the edge build: it passes in `make
+  test`, but in the coverage build's step-by-step draw one hit waited 44
+  cycles and one 563 in the mixed phase, while write-throughs filled the
+  shared memory port. The wait has not been traced to its stage, so a
+  starvation under that load is not ruled out.
 - Turns on R are taken by same-ID chains. An ARID whose reads have all drained
   and that reads again starts a new chain, which may take a slot ahead of a
   waiting chain, so the bound is one piece per other chain rather than per
