@@ -106,7 +106,8 @@ listed under known issues), and no test shows data corruption or a hang.
 Each figure comes from the make target in the last column (for tests, the test's
 `MEASURE` lines), on the RTL of commit 67c04ba. The later commits change the
 unit benches' time limit, the test list's status of `rr2_fill_dirty_victim_hit`
-and the documents. Rows marked b884b12 were measured on the RTL before the
+on the array build and of `dr06_small_caps_paced` on the edge build, and the
+documents. Rows marked b884b12 were measured on the RTL before the
 rebuild and not again.
 
 | figure | target | measured | test and target |
@@ -164,8 +165,8 @@ passed; formal 20 passed; coverage 364 passed and 2 failed, the same
 1,801 line points and 98.6% of 2,702 branches hit by the top-level tests of
 both builds and 62 of 62 cover points met; mutants 30 passed (25 killed, 4
 proved equivalent, 1 waived). In all 784 passed and 3 failed. The test list now
-names both failing runs as known (see Known issues), so the full `.ci/run`
-was not repeated after that change.
+names both failing runs as known (see Known issues). The full `.ci/run` was
+not repeated after that change.
 
 ## Layout and gate level
 
