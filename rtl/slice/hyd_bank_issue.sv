@@ -498,7 +498,6 @@ module hyd_bank_issue
   // others would take every entry that frees.
   assign wbb_ok_other = wbb_walker_first_i ? wbb_spare_i : wbb_ok_i;
 
-  // Hold rules other than the array reservations
   // Read credit flags padded to every port code for the queue head's port
   logic [(1<<PortIdWidth)-1:0] head_credit_ok;
 
@@ -509,6 +508,7 @@ module hyd_bank_issue
     end
   end
 
+  // Hold rules other than the array reservations
   always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       automatic int unsigned port = (i % PerKind) / Depth;
