@@ -99,12 +99,9 @@ class hyd_test_load_80 extends hyd_test_base;
     super.new(e);
   endfunction
 
+  // Burst length of one offer, uniform over one to four lines
   function int unsigned draw_lines();
-    int unsigned r;
-    r = $urandom_range(99, 0);
-    if (r < 70) return 1;
-    if (r < 90) return 2;
-    return 4;
+    return $urandom_range(4, 1);
   endfunction
 
   virtual function hyd_axi_txn load_txn(bit is_write, int unsigned lines, int unsigned cold_percent);
