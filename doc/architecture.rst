@@ -1140,7 +1140,9 @@ over the slices and accumulate them in saturating 32-bit counters.
 
 An ERR_INJECT write arms the named slice. The next data write of either bank
 (or tag write, for a tag injection) then flips one or two bits, and bank 0
-takes it when both banks write in one cycle.
+takes it when both banks write in one cycle. A tag injection flips the
+lowest bit of the tag entry whatever DOUBLE holds, because parity would miss
+two.
 
 Memory ports
 ------------

@@ -208,7 +208,7 @@ module hyd_slice
 
   // Error injection
   logic [BanksPerSlice-1:0][1:0] inject_data;
-  logic [BanksPerSlice-1:0][1:0] inject_tag;
+  logic [BanksPerSlice-1:0] inject_tag;
   logic [BanksPerSlice-1:0] data_write;
   logic [BanksPerSlice-1:0] tag_write;
 
@@ -690,8 +690,11 @@ module hyd_slice
   assign inject_code = inject_double_q ? 2'd2 : 2'd1;
   assign inject_data[0] = inject_data_armed_q ? inject_code : 2'd0;
   assign inject_data[1] = (inject_data_armed_q && !data_write[0]) ? inject_code : 2'd0;
-  assign inject_tag[0] = inject_tag_armed_q ? inject_code : 2'd0;
-  assign inject_tag[1] = (inject_tag_armed_q && !tag_write[0]) ? inject_code : 2'd0;
+
+  // A tag injection flips one bit whatever DOUBLE holds, because parity can't
+  // see two
+  assign inject_tag[0] = inject_tag_armed_q;
+  assign inject_tag[1] = inject_tag_armed_q && !tag_write[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -22,7 +22,7 @@ module hyd_tag_arrays
     input  logic           [$clog2(Cfg.SetsPerSlice)-2:0]                  write_set_i,
     input  logic           [     $clog2(Cfg.NumWays)-1:0]                  tag_way_i,
     input  logic           [             tag_bits(Cfg):0]                  tag_entry_i,
-    input  logic           [                         1:0]                  inject_i,
+    input  logic                                                           inject_i,
     input  logic           [             Cfg.NumWays-1:0]                  state_mask_i,
     input  hyd_way_state_t [             Cfg.NumWays-1:0]                  state_i,
     output logic           [             Cfg.NumWays-1:0][tag_bits(Cfg):0] tag_o,
@@ -63,17 +63,14 @@ module hyd_tag_arrays
   assign s0_sub_bank = set_i[SubBankBits-1:0];
   assign s2_sub_bank = write_set_i[SubBankBits-1:0];
 
-  // Fill entry; an injected error flips one or two bits of it
+  // Fill entry; an injected error flips its lowest bit
   always_comb begin
     fill_wmask = '0;
     fill_wmask[tag_way_i] = 1'b1;
     for (int unsigned way = 0; way < NumWays; way++) begin
       fill_wdata[way] = tag_entry_i;
-      if (inject_i != 2'd0) begin
+      if (inject_i) begin
         fill_wdata[way][0] = ~tag_entry_i[0];
-      end
-      if (inject_i == 2'd2) begin
-        fill_wdata[way][1] = ~tag_entry_i[1];
       end
     end
   end

@@ -70,7 +70,7 @@ module hyd_tag_pipe
     output logic                                           read_miss_o,
     output logic            [             PartIdWidth-1:0] read_part_o,
     output hyd_err_event_t                                 tag_err_o,
-    input  logic            [                         1:0] inject_tag_i,
+    input  logic                                           inject_tag_i,
     output logic                                           tag_write_o,
     output logic                                           walk_done_valid_o,
     output logic                                           walk_more_o,

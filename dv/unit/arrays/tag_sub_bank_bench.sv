@@ -28,7 +28,7 @@ module tag_sub_bank_bench
   logic [SetBits-1:0] write_set;
   logic [$clog2(NumWays)-1:0] tag_way;
   logic [EntryWidth-1:0] tag_entry;
-  logic [1:0] inject;
+  logic inject;
   logic [NumWays-1:0] state_mask;
   hyd_way_state_t [NumWays-1:0] state_in;
   logic [NumWays-1:0][EntryWidth-1:0] tags_out;
@@ -162,7 +162,7 @@ module tag_sub_bank_bench
       state_we = !init && ($urandom_range(2) == 0);
       tag_way = $urandom_range(NumWays - 1);
       tag_entry = {$urandom(), $urandom()};
-      inject = ($urandom_range(7) == 0) ? 2'($urandom_range(2, 1)) : 2'd0;
+      inject = $urandom_range(7) == 0;
       state_mask = NumWays'($urandom());
       for (int way = 0; way < NumWays; way++) begin
         state_in[way] = hyd_way_state_t'($urandom());
@@ -179,8 +179,7 @@ module tag_sub_bank_bench
         end
       end
       if (tag_we) begin
-        model_tag[write_line][tag_way] = tag_entry ^ EntryWidth'(
-            (inject == 2'd1) ? 2'b01 : (inject == 2'd2) ? 2'b11 : 2'b00);
+        model_tag[write_line][tag_way] = tag_entry ^ EntryWidth'(inject);
         tag_known[write_line][tag_way] = 1'b1;
       end
       if (state_we) begin
