@@ -1609,18 +1609,18 @@ cycles. With one line leaving every two cycles and B 60 cycles after it, 30
 to 35 writes are outstanding, which the 64-entry tracker covers, and the
 write-back buffer refills while it drains.
 
-The walkers set the pace. A walker visit keeps its set busy until S3, so a
-bank can visit the same set again four cycles later, and reaching the next
-marked set costs five cycles (feedback, find-next and issue). A set with k
-dirty lines therefore takes 4k + 1 cycles of its bank. With 1,024 dirty lines
-per bank, each bank needs about 4,096 cycles plus one cycle per marked set,
-and the last B follows about 70 cycles after the walkers finish. Lines packed
-into a few page colors (16 per set, 64 marked sets per bank) take about 4,160
-walker cycles and stay within the target. Lines spread over most sets (two
-per set, 512 marked sets per bank) take about 4,600 walker cycles, and the
-flush then misses 4,400. The target holds only while each bank has fewer than
-about 200 marked sets, so the same-set period of the walker is what limits
-the flush.
+A walker visit keeps its set busy until S3, so a bank can visit the same set
+again four cycles later. The walker asks for the next marked set as soon as it
+enters a set, so the answer is waiting when the set is finished and the next
+visit follows without a gap. Each bank therefore needs about four cycles per
+dirty line, 4,096 cycles for its 1,024 lines, whether the lines are packed
+into a few page colors (16 per set, 64 marked sets per bank) or spread two per
+set over every set (512 marked sets per bank). The two banks of a slice share
+its memory port, which needs the same 4,096 cycles for the 4,096 W beats, and
+the last B follows about 70 cycles after the last line leaves. FLUSH_ALL
+therefore ends its last B about 4,170 cycles after the START handshake in both
+cases, within the target of 4,400 (``flush_target`` and ``dr14_flush_packed``
+measured 4,169, ``make test``).
 
 The entry held back for other operations after a walker take costs nothing
 here, because with no other traffic nothing is held back. On the previous

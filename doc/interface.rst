@@ -40,6 +40,11 @@ Both builds have 40-bit addresses, 64-byte lines, 1,024 sets of 16 ways per
 slice, 16 partitions, 32 stash windows and 32 events. Everything runs on one
 clock, ``clk_i``, at 400 MHz.
 
+The reduced top ``hyd_llc_reduced`` (``HydReducedCfg``) has the array build's
+ports and hash, with set bits 13:8 and tag bits 39:14 of the hashed address.
+GEOMETRY reads 4 ways and 64 sets, and PART_DIRTY_CAP, PART_HIGH_WM and
+PART_STASH_LIMIT reset to its 1,024 lines.
+
 Top-level ports
 ---------------
 
@@ -245,14 +250,15 @@ the pieces ahead of it in its chain have been sent. At each piece boundary a
 chain that has just sent a piece waits until every other chain with a ready
 piece has sent one, and the chain's next piece keeps that place in the turn
 rather than starting a new one. While a ready piece waits, no other chain
-sends more than one piece ahead of it. A chain ends when its last piece has
-been sent, and a later read of that ARID starts a new chain, which counts as
-another chain. A read whose ARID has nothing older outstanding on the port
-therefore waits on R for at most one piece of each other chain, and never for
-the rest of another burst or for a run of same-ID reads that a returning miss
-releases together. A piece is
-at most two beats for a full-width read, but up to 16 beats for a FIXED burst and up
-to 64 for a narrow INCR burst.
+sends more than one piece ahead of it. Beats already in the port's four-beat R
+queue when the piece becomes ready also go out before it. A chain ends when
+its last piece has been sent, and a later read of that ARID starts a new
+chain, which counts as another chain. A read whose ARID has nothing older
+outstanding on the port therefore waits on R for at most one piece of each
+other chain, and never for the rest of another burst or for a run of same-ID
+reads that a returning miss releases together. A piece is at most two beats
+for a full-width read, but up to 16 beats for a FIXED burst and up to 64 for a
+narrow INCR burst.
 
 For example, port 0 has a read miss with ID 2 and 16 one-line hits with ID 2
 behind it, and a hit with ID 9 becomes ready just as the miss returns. The 17
@@ -628,12 +634,13 @@ until its dirty lines leave by eviction or a maintenance operation.
 Changing a partition at run time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A new way mask or stash way mask applies to allocations after the write.
-Lines already in ways outside the new mask stay valid, hit, are counted for
-their owner and are written back normally when they are evicted or cleaned.
-A new stash limit or high watermark applies from the next comparison. A cap
-that a slice's dirty count already exceeds is rejected, as the APB rules
-say, so an accepted cap is never below any slice's count.
+A new way mask or stash way mask applies to allocations after the write. Lines
+already in ways outside the new mask stay valid, hit, are counted for their
+owner and are written back normally when they are evicted or cleaned. A new
+stash limit applies to the next allocation. A high watermark written at or
+below a slice's dirty count of the partition starts cleaning at once. A cap
+that a slice's dirty count already exceeds is rejected, as the APB rules say,
+so an accepted cap is never below any slice's count.
 
 Stash windows and events
 ------------------------
@@ -646,10 +653,11 @@ are matched in the requester port on the real address of every line request.
 
 A write whose AxUSER bit 4 is low and whose line lies in an enabled window
 pulses ``event_o[EVENT]`` of that window for one cycle once its merged line is
-readable. For a write that hits, that is when the line has been written. For
-a miss it is when the line has been installed, which for a partial write
-follows the fill. A read whose AR handshake comes after the pulse hits on the
-line and returns the written bytes, unless the line was written again or
+readable. For a write that hits, that is when the line has been written. For a
+miss it is when the line has been installed, which for a partial write follows
+the fill. For a window whose partition has no ways, the pulse follows the B of
+the write to memory. A read whose AR handshake comes after the pulse hits on
+the line and returns the written bytes, unless the line was written again or
 evicted in between. Pulses of one event in one cycle, from any slices, merge
 into one, so a burst of several lines may give fewer pulses than lines. A
 tagged write to a window gives no pulse.
@@ -861,10 +869,10 @@ cycle.
 
 ERR_INJECT places errors for tests. A write arms it, and the next data or tag
 write in the chosen slice flips one bit (DOUBLE low) or two bits (DOUBLE
-high). A data injection corrupts the lowest 64-bit word that the write
-stores, which is word 0 (bytes 0 to 7) when the whole line is written, so a
-test arms it and then writes to the chosen slice on an otherwise idle cache. Parity cannot see two flipped tag bits, so a tag
-injection uses one bit.
+high). A data injection corrupts the lowest 64-bit word that holds a byte of
+the write, which is word 0 (bytes 0 to 7) when the whole line is written, so a
+test arms it and then writes to the chosen slice on an otherwise idle cache.
+Parity cannot see two flipped tag bits, so a tag injection uses one bit.
 
 ``irq_o`` is high while any bit of IRQ_STATUS is set whose IRQ_ENABLE bit is
 set. Besides the errors, IRQ_STATUS records the end of an operation, the rise

@@ -25,7 +25,7 @@ ACCESS_TEXT = {
     "RO": "read only, a write to a register with only RO fields is rejected",
     "W1C": "writing 1 clears the bit, writing 0 leaves it",
     "WO": "write only, reads as 0",
-    "WC": "any write clears the field",
+    "WC": "any write clears the whole field, whatever PSTRB holds",
 }
 
 # Build-dependent reset values, as SV expressions of a hyd_cfg_t named cfg
