@@ -283,6 +283,24 @@ Design-review tests
        and memory holds each of the others, CNT_DIRTY is polled throughout
        and never passes the cap, and memory equals the model after
        FLUSH_ALL.
+   * - ``tag_inject_single_bit``
+     - ERR_INJECT with TAG and DOUBLE for each slice in turn, and once with
+       DOUBLE low, then a full-line write miss to a line X of that slice on
+       an idle cache. A tag injection flips one bit whatever DOUBLE holds,
+       so the read of X must answer SLVERR and count one in ERR_COUNT 2,
+       with TAG_PARITY in ERR_STATUS and IRQ_STATUS, the slice and set in
+       the log and ``irq_o`` high. The line whose tag differs from X's in
+       its two lowest bits (same slice and set, never written) must then
+       miss and return memory's line, and X must miss again.
+   * - ``fills_behind_many_writebacks``
+     - Partition 1 in way 0 only, partition 0 in the others, memory B's 600
+       to 700 cycles after the last W beat and R after 20. k dirty lines of
+       one slice (k = 5, 6, 7, 8 and 10) are evicted by full-line writes of
+       partition 1 and then read, so each fill waits for its write-back's
+       B, and reads of four other lines follow from another port. Each of
+       the four fills must reach memory within 40 cycles of its AR (8 to 9
+       on an idle cache), and each held fill within 40 cycles of its B (a
+       target on the array build, the rule on the edge build).
 
 Protocol model cases
 --------------------

@@ -111,6 +111,10 @@ class hyd_mem_slave;
   // Knobs
   int unsigned latency = 60;
   int unsigned latency_jitter = 0;
+  // Cycles from the last W beat of a write to its B, drawn alike; off (negative) means the
+  // read latency above applies to writes as well
+  int write_latency = -1;
+  int unsigned write_latency_jitter = 0;
   int unsigned ar_ready_percent = 100;
   int unsigned aw_ready_percent = 100;
   int unsigned w_ready_percent = 100;
@@ -183,6 +187,12 @@ class hyd_mem_slave;
   function int unsigned draw_latency();
     if (latency_jitter == 0) return latency;
     return latency + $urandom_range(latency_jitter, 0);
+  endfunction
+
+  function int unsigned draw_write_latency();
+    if (write_latency < 0) return draw_latency();
+    if (write_latency_jitter == 0) return write_latency;
+    return write_latency + $urandom_range(write_latency_jitter, 0);
   endfunction
 
   // Checks every address beat against the memory-port rules
@@ -399,7 +409,7 @@ class hyd_mem_slave;
       if (b.resp == RespOkay) dram.write_line(aw.line, d, mask, poison, '1);
       b.id = aw.id;
       b.line = aw.line;
-      b.ready_cycle = tb_cycle + draw_latency();
+      b.ready_cycle = tb_cycle + draw_write_latency();
       bs.push_back(b);
     end
   endfunction

@@ -6,6 +6,7 @@
 `include "hyd_test_gaps.svh"
 `include "hyd_test_stress.svh"
 `include "hyd_test_rr.svh"
+`include "hyd_test_inject_fill.svh"
 
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
@@ -29,6 +30,8 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_rr4_read_passes_writes rr4;
   hyd_test_rr5_cap_both_banks rr5;
   hyd_test_dr06_small_caps_paced small_caps_paced;
+  hyd_test_tag_inject_single_bit tag_inject_single_bit;
+  hyd_test_fills_behind_many_writebacks fills_behind_many_writebacks;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -113,6 +116,14 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "dr06_small_caps_paced": begin
       small_caps_paced = new(env);
       return small_caps_paced;
+    end
+    "tag_inject_single_bit": begin
+      tag_inject_single_bit = new(env);
+      return tag_inject_single_bit;
+    end
+    "fills_behind_many_writebacks": begin
+      fills_behind_many_writebacks = new(env);
+      return fills_behind_many_writebacks;
     end
     default: return create_stress_test(name, env);
   endcase
