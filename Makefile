@@ -74,15 +74,18 @@ endef
 
 # $(call summary,GROUP): prints "GROUP: N passed, N failed" and fails if any check
 # failed. A result is one line "STATUS PASSED FAILED [NOTE]", and a KNOWN result
-# (a listed known failure) counts in neither.
+# (a listed known failure) counts in neither. A pass noted "known" is a listed run
+# that passed, and the summary names it.
 define summary
 	@[ -d $(OUT)/results/$(1) ] && [ -n "$$(ls -A $(OUT)/results/$(1))" ] || \
 	  { echo "$(1): no check ran"; echo "$(1): 0 passed, 1 failed"; exit 1; }
 	@cd $(OUT)/results/$(1) && awk ' \
 	  $$1 == "KNOWN" { known = known "\n  known  " FILENAME " " substr($$0, index($$0, $$4)); next } \
+	  $$1 == "PASS" && $$4 == "known" { ready = ready "\n  pass   " FILENAME } \
 	  { passed += $$2; failed += $$3; if ($$1 != "PASS") bad = bad " " FILENAME } \
 	  END { \
 	    if (known != "") print "Known failures, reported and not counted:" known; \
+	    if (ready != "") print "Listed as known and passed, so the test-list line can gate:" ready; \
 	    if (bad != "") print "Failed:" bad; \
 	    printf "$(1): %d passed, %d failed\n", passed, failed; \
 	    exit (failed > 0 || bad != "") }' *
@@ -137,25 +140,38 @@ printf '  %-5s unit %s: %d passed, %d failed %s(%d s)\n' $$status $(2) $$passed 
 endef
 
 # $(call top_result,GROUP,BUILD,NAME,SEED,STATUS,LOG,EXIT): the result of a
-# top-level run. A run listed as known is reported with its reason and counted in
-# neither total.
+# top-level run. A run listed as known is waived only when target misses are all it
+# failed on, that is one FAIL line with no error and at least one miss, no other
+# failed assertion and no time-out. It is then reported with its reason and counted
+# in neither total. Any other failure of a known run counts, and so does its pass.
+# The $fatal that ends a failed test is the testbench's own, not another failure.
 define top_result
+other=$$(grep -E 'Assertion failed|%Error|%Fatal|^(ERROR|FATAL): ' $(6) | \
+  grep -v -E 'hyd_env\.svh:[0-9]+: (.*: )?test [^ ]+ failed$$|hyd_env\.svh:[0-9]+: Verilog \$$stop' | \
+  head -n 1 | cut -c 1-120); \
+misses_only=no; \
 if [ $(7) -eq 0 ] && grep -q "^PASS $(3)\b" $(6) && ! grep -q '^FAIL' $(6); then result=pass; \
 elif [ $(7) -eq 124 ]; then result="time-out after $(TEST_TIMEOUT) s"; \
 else result="$$( { grep -m 1 '^FAIL' $(6) || grep -m 1 -E 'ERROR|Error' $(6); } | cut -c 1-160)"; \
   result="$${result:-exit $(7)}"; \
-  other=$$(grep -E 'Assertion failed|%Error' $(6) | grep -v -E 'hyd_env\.(finish|fail_now)|hyd_env\.svh:[0-9]+: Verilog \$$stop' | head -n 1 | cut -c 1-120); \
-  [ -z "$$other" ] || result="$$result; also $$other"; fi; \
+  if [ -n "$$other" ]; then case "$$result" in "$$other"*) ;; *) result="$$result; also $$other" ;; esac; \
+  elif [ $$(grep -c '^FAIL' $(6)) -eq 1 ] && \
+    grep -q -E "^FAIL $(3) 0 errors, [1-9][0-9]* target misses, first: " $(6); then misses_only=yes; fi; \
+fi; \
 file=$(OUT)/results/$(1)/$(if $(filter $(TEST_GROUP),$(1)),,$(2).)$(3).$(4); \
-if [ "$(5)" = known ]; then \
+if [ "$$result" = pass ] && [ "$(5)" = known ]; then \
+  echo "PASS 1 0 known" > $$file; \
+  printf '  pass  %s seed %s (%d s), listed as known and can now gate\n' $(3) $(4) $$((SECONDS - start)); \
+elif [ "$$result" = pass ]; then \
+  echo "PASS 1 0" > $$file; \
+  printf '  pass  %s seed %s (%d s)\n' $(3) $(4) $$((SECONDS - start)); \
+elif [ "$(5)" = known ] && [ $$misses_only = yes ]; then \
   listed=$$(awk -v test=$(3) -v build=$(2) '$$1 == test && $$2 == build && $$4 == "known" \
     { $$1 = $$2 = $$3 = $$4 = ""; sub(/^ +/, ""); print; exit }' $(TESTLIST)); \
   echo "KNOWN 0 0 seed $(4): $$result ($$listed)" > $$file; \
   printf '  known %s seed %s: %s (%s)\n' $(3) $(4) "$$result" "$$listed"; \
-elif [ "$$result" = pass ]; then \
-  echo "PASS 1 0" > $$file; \
-  printf '  pass  %s seed %s (%d s)\n' $(3) $(4) $$((SECONDS - start)); \
 else \
+  [ "$(5)" != known ] || result="$$result (listed as known, which waives target misses alone)"; \
   echo "FAIL 0 1 $$result" > $$file; \
   printf '  FAIL  %s seed %s: %s (%s)\n' $(3) $(4) "$$result" $(6); \
 fi
