@@ -31,7 +31,7 @@ UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*_tb.f))))
 ABS_OUT := $(abspath $(OUT))
 
 .PHONY: all lint test test-units test-top elab formal model synth coverage cq-hit-rate mutants tool-versions clean
-.PHONY: lint-start test-start elab-start formal-start coverage-start coverage-report
+.PHONY: lint-start test-start elab-start formal-start coverage-start coverage-report coverage-exclusions
 
 all: lint test elab
 
@@ -319,13 +319,22 @@ COV_PLAN := doc/testplan.rst
 # Cover points that no test reaches yet, one a line with its reason; a listed
 # point that is missed is reported and not counted, like a known test
 COV_KNOWN := dv/tests/cover_known.txt
-COV_FLAGS := lint/coverage.vlt --coverage-line --coverage-user +define+SYNTHESIS +define+HYD_BEHAVIORAL_RAM \
+COV_CONFIG := lint/coverage.vlt
+COV_FLAGS := $(COV_CONFIG) --coverage-line --coverage-user +define+SYNTHESIS +define+HYD_BEHAVIORAL_RAM \
   +define+HYD_HAND_DRAW
 COV_RUNS := $(foreach b,$(BUILDS),$(addprefix $(b).,$(call test_runs,$(b))))
+
+# Every line range of the exclusions must hold what its marker names, because an
+# edit above a range moves the source under it. This is checked before any build.
+COV_RANGE_CHECK := python3 lint/check_coverage_ranges.py $(COV_CONFIG)
 
 coverage-start:
 	@rm -rf $(OUT)/results/$(COV_GROUP) $(COV_OUT)
 	@mkdir -p $(OUT)/results/$(COV_GROUP) $(COV_OUT)/data $(COV_OUT)/log
+	$(call check,$(COV_GROUP),exclusions,$(COV_RANGE_CHECK))
+
+coverage-exclusions:
+	@$(COV_RANGE_CHECK)
 
 coverage-build-%: coverage-start
 	@start=$$SECONDS; ( $(call flist,$*) ) && \

@@ -9,15 +9,13 @@ coverage_off -file "dv/*"
 no_inline -module "hyd_*"
 
 // Exclusions
-// The coverage build defines SYNTHESIS, so assertion code needs no line here. The
-// ranges below are source lines, and an edit above one must move it.
-
-// tag_lsb and tag_bits size the tag RAM ports and are evaluated at elaboration only.
-coverage_off -file "rtl/common/hyd_pkg.sv" -lines 159-164
-
-// addr_unhash has no caller in the RTL. The formal hash properties use it.
-coverage_off -file "rtl/common/hyd_pkg.sv" -lines 201-203
+// The coverage build defines SYNTHESIS, so assertion code needs no line here.
+// Package functions get no line or branch points, so hyd_pkg.sv needs none either.
+// The line above each range names what the range holds, as "// function: NAME",
+// "// task: NAME" or "// line: TEXT", and make coverage fails when the source no
+// longer holds it there.
 
 // The six walker states are the only values state_q is given, so the two spare
 // encodings and this default never occur.
+// line: default: state_d = StIdle;
 coverage_off -file "rtl/slice/hyd_walker.sv" -lines 202
