@@ -67,7 +67,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # (the crossbar, response return and registers) get a core that their pins fit
 # around, hence the low utilization.
 HYD_UTILIZATION_xbar := 3
-HYD_UTILIZATION_rsp := 10
+HYD_UTILIZATION_rsp := 3
 HYD_UTILIZATION_regs := 15
 
 # The synchronizers hold two flops each. A core sized by utilization would be
