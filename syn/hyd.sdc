@@ -24,21 +24,33 @@ set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # Interfaces between units
-# Each unit is laid out alone with this file. With 40% outside on both sides of
-# an output that feeds another unit, the driver may take 60% of the period to
-# its pin while the receiver expects the signal at 40%. Where the output comes
-# straight from a flop, we split the period between the two units instead: the
-# receiving input is due at the flop's clock-to-output plus a wire budget, and
-# the driving unit must have the output at its pin by then, so the two sides
-# add up to one period and each layout checks its own. We budget 150 ps for the
-# flop's clock to output, which covers an ASAP7 flop with asynchronous reset and
-# its output inverter at the slow corner (135 ps at the loads seen in layout).
-# The earliest arrival is shared the same way: the driver holds its output for
-# 50 ps after the edge, and the receiver counts on exactly that.
-set flop_output 150
-set wire_share 0.25
-set split_input_max [expr {$flop_output + $wire_share * $clock_period}]
-set split_output_max [expr {$clock_period - $split_input_max}]
+# Each unit is laid out alone with this file, and the top, which only wires the
+# units together, is not laid out. Where an output comes straight from a flop, we
+# split the period between the driving unit, the route between the two pins and
+# the receiving unit. Counted from the driving flop's clock, the output reaches
+# the driver's pin by 175 ps (the flop, its inverter and the output buffer), the
+# route and its repeaters take the next 600 ps, and the receiving input is due
+# at 775 ps.
+#
+# Port delays count from the edge at the unit's clk_i, which the top brings to
+# every unit at the same time, and the driving flop is clocked only at the end of
+# the driver's own tree (268 ps in the crossbar, 222 ps in the registers and
+# 213 ps in the response return at the slow corner). Both sides of the split are
+# therefore moved by an allowance for that tree. The receiving flops sit at the
+# end of a similar tree, so the receiver keeps about the time that 775 ps would
+# leave it with ideal clocks.
+set unit_clock_tree 300  ;# the driving unit's own clock tree, slow corner
+set flop_output 150      ;# ASAP7 flop with asynchronous reset and its inverter, slow corner
+set output_stage 25      ;# the output buffer in front of the driver's pin
+set wire_share 0.25      ;# the route between the pins and the output buffer
+set split_output_due [expr {$unit_clock_tree + $flop_output + $output_stage}]
+set split_input_max [expr {$unit_clock_tree + $flop_output + $wire_share * $clock_period}]
+set split_output_max [expr {$clock_period - $split_output_due}]
+
+# The earliest arrival is one instant on both sides: the driver holds its output
+# until then and the receiver counts on it. It is not moved by the tree allowance,
+# because an earlier arrival is the safe side for hold.
+set split_min $input_min  ;# a flop next to the driver's pin, as on the block's inputs
 
 # Only the full build tops have the memory ports' response inputs
 set top [expr {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0}]
@@ -46,7 +58,7 @@ set top [expr {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0}]
 # Applies the split to whichever side of the interface this unit holds. The
 # full build tops hold neither side.
 proc split_interface {outputs inputs} {
-  global top split_input_max split_output_max input_min
+  global top split_input_max split_output_max split_min
   if {$top} {
     return
   }
@@ -54,17 +66,21 @@ proc split_interface {outputs inputs} {
     set ports [get_ports -quiet $pattern]
     if {[llength $ports] > 0} {
       set_output_delay -max $split_output_max -clock core_clock $ports
-      set_output_delay -min [expr {-$input_min}] -clock core_clock $ports
+      set_output_delay -min [expr {-$split_min}] -clock core_clock $ports
     }
   }
   foreach pattern $inputs {
     set ports [get_ports -quiet $pattern]
     if {[llength $ports] > 0} {
       set_input_delay -max $split_input_max -clock core_clock $ports
-      set_input_delay -min $input_min -clock core_clock $ports
+      set_input_delay -min $split_min -clock core_clock $ports
     }
   }
 }
+
+# The driving outputs below are split. Each must leave its flop through at most an
+# inverter, because the driver's budget holds only the flop, the inverter and the
+# output buffer.
 
 # Crossbar to slice: the request register (valid_q, head_q, mask_q, data_q)
 split_interface {slice_req_valid_o* slice_req_o*} {req_valid_i* req_i*}
@@ -73,8 +89,7 @@ split_interface {slice_req_valid_o* slice_req_o*} {req_valid_i* req_i*}
 split_interface {port_credit_o*} {credit_i*}
 
 # Response return to requester port: the line and acknowledge registers
-# (rd_valid_q, rd_line_q, ack_valid_q, ack_q). The response return must keep
-# these four outputs on flops.
+# (rd_valid_q, rd_line_q, ack_valid_q, ack_q)
 split_interface {port_rd_valid_o* port_rd_line_o* port_ack_valid_o* port_ack_o*} \
   {rd_line_valid_i* rd_line_i* ack_valid_i* ack_i*}
 
@@ -87,7 +102,7 @@ split_interface {reg_cfg_o*} {reg_cfg_i*}
 split_interface {q_o*} {power_fail_i*}
 
 # Slice to memory port: the fill request register of the MSHR file (ar_valid_q,
-# ar_line_q, ar_idx_q). The MSHR file must keep these two outputs on flops.
+# ar_line_q, ar_idx_q)
 split_interface {fill_req_valid_o* fill_req_o*} {fill_req_valid_i* fill_req_i*}
 
 # Memory port to slice: the R register (r_q) carries the fill beat's fields.
@@ -134,15 +149,17 @@ if {$power_fail_synchronizer} {
 # to the synchronizer's output pin, 1,000 ps for the top's tree (40%, the share a
 # data port leaves outside a unit, because the tree must reach every unit from one
 # flop), and the remaining 1,250 ps for the unit's own tree and the recovery time.
-# The earliest release is timed like the data ports (50 ps in, 25 ps hold out).
+# The earliest release is one instant on both sides of the tree: the synchronizer
+# holds rst_no until it, and every unit's removal check counts on it at rst_ni.
 set reset_launch 250
 set reset_tree 1000
+set reset_release_min 50  ;# the synchronizer's flop next to its pin, the tree taken as zero
 set reset_input_max [expr {$reset_launch + $reset_tree}]
 set reset_output_max [expr {$clock_period - $reset_launch}]
 
 if {!$top && !$reset_synchronizer && [llength [get_ports -quiet rst_ni]] > 0} {
   set_input_delay -max $reset_input_max -clock core_clock [get_ports rst_ni]
-  set_input_delay -min $input_min -clock core_clock [get_ports rst_ni]
+  set_input_delay -min $reset_release_min -clock core_clock [get_ports rst_ni]
 
   # Assertion clears every flop at once and is held for many cycles, so the
   # falling edge has nothing to meet.
@@ -150,5 +167,5 @@ if {!$top && !$reset_synchronizer && [llength [get_ports -quiet rst_ni]] > 0} {
 }
 if {$reset_synchronizer} {
   set_output_delay -max $reset_output_max -clock core_clock [get_ports rst_no]
-  set_output_delay -min $output_min -clock core_clock [get_ports rst_no]
+  set_output_delay -min [expr {-$reset_release_min}] -clock core_clock [get_ports rst_no]
 }
