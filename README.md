@@ -180,17 +180,24 @@ report, an unrouted net, a router DRC violation or negative slack at the slow
 (WC) or fast (BC) corner. The reset and power-fail synchronizers are units of
 their own. Reset release is timed: every unit's `rst_ni` has a budget for the
 synchronizer flop and the top's reset tree, and the recovery and removal checks
-at the flops' reset pins are met. Hold is repaired with 20 ps to spare, because
-routing can take a few ps back from the input paths.
+at the flops' reset pins are met. The synchronizer releases `rst_no` no earlier
+than 50 ps after the edge, and every unit's removal check counts on that same
+instant. Hold is repaired with 20 ps to spare, because routing can take a few ps
+back from the input paths.
 
 Every port of the block leaves 40% of the period outside its unit. Between two
-units, where the driving output leaves a flop with no gate behind it, the
-constraints split the period instead. The receiving input is due 775 ps into
-the cycle (150 ps for the flop's clock to output and a wire budget of 25% of
-the period), and the driving unit must have the output at its pin by then, so
-the two layouts share exactly one period. The earliest arrival is 50 ps on both
-sides. For example, the slice's request input now arrives at 775 ps instead of
-1,000 ps, and the crossbar must deliver it by 775 ps instead of 1,500 ps.
+units, where the driving output leaves a flop through at most an inverter, the
+constraints split the period three ways instead. Counted from the driving flop's
+clock, the output must be at the driver's pin within 175 ps (150 ps for the flop
+and its inverter, 25 ps for the output buffer), the route between the two pins
+and its repeaters get the next 600 ps, and the receiving input is due at 775 ps.
+Port delays count from the clock edge at each unit's clock pin, which the top
+brings to every unit at the same time, and the driving flop is clocked only at
+the end of its own unit's tree (268 ps in the crossbar at WC). Both sides of the
+split are therefore moved by a 300 ps allowance for that tree, so the driving
+output is due 475 ps into the cycle and the receiving input 1,075 ps. For
+example, the crossbar must have `slice_req_o` at its pin by 475 ps, and each
+slice's `req_i` is due at 1,075 ps. The earliest arrival is 50 ps on both sides.
 
 | interface | driving outputs | receiving inputs |
 |---|---|---|
@@ -203,48 +210,51 @@ sides. For example, the slice's request input now arrives at 775 ps instead of
 | memory port to slice | `fill_beat_o` | `fill_beat_i` |
 | memory port to registers | `err_o` | `mem_err_i` |
 
-Each driving output was checked in the RTL and in the unit's synthesized
-netlist, where it is a flop followed by its output inverter. The other outputs
-between units have gates behind their flops and keep 40% on both sides, and
-`syn/hyd.sdc` lists them. The port's line requests and the slice's credits,
-read lines and acknowledges would qualify once they leave flops.
+Each driving output leaves its flop through one inverter and the output buffer.
+This was checked in the RTL, and in the routed netlists of the crossbar, the
+response return, the registers and the power-fail synchronizer it was traced for
+all 15,829 split outputs. The other outputs between units have gates behind their
+flops and keep 40% on both sides, and `syn/hyd.sdc` lists them. The port's line
+requests and the slice's credits, read lines and acknowledges would qualify once
+they leave flops.
 
-The figures below come from `make pnr` with `PNR_CORES=3` on 0e2989b, run as
-`PNR_UNITS="mem regs xbar reset_sync power_fail_sync"` and then `PNR_UNITS=port`,
-on a machine shared with other jobs (a load of 20 to 47 on 8 cores), so the run
-times are long. The memory port, registers, crossbar and synchronizers have the
-same RTL now. The port, the response return and the slice were rebuilt after
-these runs and have not been laid out since, so their rows (port on 0e2989b,
-the others marked b884b12, from the earlier run with 40% on every port) do not
-describe the current RTL (slack in ps, every net routed).
+The figures below come from `make pnr` with `PNR_CORES=3` on 7a4b4e0, run as
+`PNR_UNITS="port regs power_fail_sync"` and `PNR_UNITS="xbar rsp reset_sync"`
+side by side on a machine shared with other jobs. The slice and the memory port
+were laid out before, under the earlier split (the memory port on 0e2989b) or
+with 40% on every port (the slice on b884b12), and are being laid out again on
+their changed RTL. Their rows therefore describe neither the current RTL nor the
+current constraints. Slack is given in ps, and every net is routed.
 
 | unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | run time |
 |---|---|---|---|---|---|---|---|---|---|
-| port | 58,060 | 0 | +69 | +71 | +305 / +76 | +324 | +33 | +796 / +56 | 5.3 min |
-| xbar | 60,693 | 0 | +317 | +53 | +864 / +99 | +536 | +29 | +1,075 / +58 | 2.0 min |
-| rsp (response return), b884b12 | 22,020 | 0 | +40 | +40 | +990 / +84 | +275 | +31 | +1,131 / +58 | 4.4 min |
+| port | 65,309 | 0 | +40 | +74 | +825 / +120 | +314 | +32 | +1,056 / +73 | 3.8 min |
+| xbar | 56,003 | 0 | +70 | +68 | +650 / +125 | +250 | +30 | +975 / +64 | 2.3 min |
+| rsp (response return) | 45,850 | 0 | +65 | +59 | +361 / +119 | +271 | +26 | +815 / +71 | 1.4 min |
 | slice, b884b12 | 632,374 | 0 | **-75** | +15 | +507 / +148 | +728 | +22 | +920 / +71 | 57.6 min |
-| mem | 23,396 | 0 | +427 | +58 | +1,031 / +67 | +466 | +32 | +1,158 / +40 | 2.7 min |
-| regs | 44,542 | 0 | +329 | +72 | +607 / +97 | +546 | +38 | +950 / +61 | 6.7 min |
-| reset_sync | 114 | 0 | +103 | +67 | not timed (its input is the asynchronous reset) | +182 | +31 | not timed | 0.3 min |
-| power_fail_sync | 115 | 0 | +619 | +68 | +1,247 / +38 | +703 | +19 | +1,247 / +42 | 0.3 min |
+| mem, 0e2989b | 23,396 | 0 | +427 | +58 | +1,031 / +67 | +466 | +32 | +1,158 / +40 | 2.7 min |
+| regs | 44,511 | 0 | +87 | +84 | +478 / +131 | +269 | +40 | +905 / +68 | 1.7 min |
+| reset_sync | 114 | 0 | +94 | +67 | not timed (its input is the asynchronous reset) | +178 | +19 | not timed | 0.2 min |
+| power_fail_sync | 115 | 0 | +319 | +68 | +1,247 / +38 | +403 | +19 | +1,247 / +42 | 0.2 min |
 
 Under the 40% rule the slice of b884b12 missed setup at WC by 75 ps (324
 failing endpoints, -6.7 ns in total). Every failing path started at the slice's
 request input and ended in a bank's state or tag RAM read register or in the
-issue stage's age matrix, all in the cycle in which a request arrives. The split
-gives these paths 225 ps more, and the rebuilt issue stage has no such matrix,
-but it also splits each bank's tag RAM into two sub-banks, and whether the
-slice meets its slow corner is known only once it is laid out again.
+issue stage's age matrix, all in the cycle in which a request arrives. The
+request input is now due at 1,075 ps, which leaves these paths 75 ps less than
+the 40% rule did. The rebuilt issue stage has no such matrix, but it also splits
+each bank's tag RAM into two sub-banks, and whether the slice meets its slow
+corner is known only once it is laid out again.
 
 `make gate` on b884b12 synthesizes the reduced top (1,779,047 cells, 401,429
 flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
 same `MEASURE` lines as in RTL simulation), and started from X the netlist leaves
 reset with all 76 control outputs known in each of the 2,000 cycles checked.
-`make gate-units` proved the routed netlists of all eight units, the slice
-included, equal to their RTL at the reduced configuration (the slice in 449 s).
-The proof of the whole reduced top was not run again, because it was killed for
-memory at over 10 GB before.
+`make gate-units` proves the routed netlists of the units equal to their RTL at
+the reduced configuration. It passed for the six units laid out on 7a4b4e0 (the
+port in 62 s) and before that for the slice of b884b12 (in 449 s) and the memory
+port. The proof of the whole reduced top was not run again, because it was
+killed for memory at over 10 GB before.
 
 ## Known issues
 
