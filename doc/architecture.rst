@@ -210,7 +210,8 @@ the units beside the request path.
        order, R routing.
    * - ``hyd_mem_fill_issue``
      - ``rtl/mem/hyd_mem_fill_issue.sv``
-     - Fill intake, tracker compare, held fills and the AR register.
+     - Fill intake, tracker compare, held fills, release queue and the AR
+       register.
    * - ``hyd_mem_err_queue``
      - ``rtl/mem/hyd_mem_err_queue.sv``
      - Queues of R and B error events toward the registers.
@@ -1160,15 +1161,31 @@ the 64-entry search off the intake path.
 
 Each slice hands its fill read to an intake register. One intake per cycle is
 compared with the tracker. A fill whose line has no write waiting for B goes
-to the AR register. A fill that must wait parks in one of four held slots of
-its slice with a vector of the tracker entries it waits for, and goes to AR
-ahead of new fills once they have all seen B. A waiting fill therefore never
-blocks fills of other lines. Entries that see B in the compare cycle are left
-out of the vector. A write-back of the same line offered in that cycle is not
-in the tracker yet, so the fill sits out its turn and is compared again. With
-no held slot free, a fill stays in its intake. ARID is the slice and MSHR
-index, and R beats go to the slice named in RID one cycle later as fill beats
-with their error and poison bits.
+to the AR register. A fill that must wait is parked on the tracker entry of
+the youngest write of its line and leaves the intake at once, so a waiting
+fill never blocks fills of other lines, however many wait. Each entry has a
+youngest flag, which a new write of the same line takes over when the port
+accepts it. A line belongs to one slice and B returns in AW order per slice,
+so the youngest write is the last of its line to see B. A slice has one fill
+of a line at a time and starts no write-back of a line it is fetching, so an
+entry holds at most one fill and no write joins the line while its fill
+waits. Entries that see B in the compare cycle are left out. A write-back of
+the same line offered in that cycle is not in the tracker yet, so the fill
+sits out its turn and is compared again.
+
+When the B of an entry with a parked fill returns, the entry's index goes
+into a release queue, and the entry stays out of allocation until its fill
+has left. The oldest queued fill moves to a release register, with the line
+read from its entry, and from there to AR. A released fill and a compared
+fill that both want AR take turns, by a flag per slice that flips on every
+such contest, so neither kind can keep the other off AR. A held fill reaches
+AR four cycles after its B handshake when nothing contends. Each tracker
+entry has a valid bit, the MSHR index and the slice of a parked fill besides
+its youngest flag, and the release queue holds tracker indices, so the cost
+grows with the tracker and not with the number of waiting fills.
+
+ARID is the slice and MSHR index, and R beats go to the slice named in RID
+one cycle later as fill beats with their error and poison bits.
 
 A SLVERR or DECERR on R or B becomes an error event. The line address of an R
 error comes from a table of the outstanding reads. R and B events wait in two

@@ -36,8 +36,7 @@ module hyd_mem_hold_prop #(
     output logic                                                r_ready_o,
     output logic                                                ar_taken_o,
     output logic                   [   hyd_pkg::MemIdWidth-1:0] ar_id_o,
-    output logic                                                b_allowed_o,
-    output logic                                                fill_pending_o
+    output logic                                                b_allowed_o
 );
   import hyd_pkg::*;
 
@@ -148,8 +147,6 @@ module hyd_mem_hold_prop #(
   logic [LineMaskWidth-1:0] wb_mask_q;
   count_t fills_open_q;
 
-  assign fill_pending_o = fills_open_q != '0;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_held_q <= 1'b0;
@@ -198,7 +195,9 @@ module hyd_mem_hold_prop #(
   logic wb_legal;
   logic b_legal;
 
-  assign fill_legal = !fill_held_q || (fill_req_valid_i && fill_req_i == fill_req_q);
+  // A slice has one fill of a line at a time
+  assign fill_legal = fill_held_q ? (fill_req_valid_i && fill_req_i == fill_req_q) :
+      !(fill_req_valid_i && fill_of_line && fills_open_q != '0);
   // A slice never starts a write-back of a line while its own fill of that line
   // waits here. Only the line and mask of a held write-back are compared, because
   // its data never reaches AR.
@@ -236,12 +235,15 @@ module hyd_mem_hold_prop #(
   int unsigned w_count;
   int unsigned valid_count;
   int unsigned retiring;
+  int unsigned release_count;
+  logic younger;
 
   always_comb begin
     order_count = int'(u_mem_port.gen_order[0].u_order.count_q);
     aw_count = int'(u_mem_port.u_aw_queue.count_q);
     w_count = int'(u_mem_port.u_w_queue.count_q);
     retiring = int'(u_mem_port.b_valid_q);
+    release_count = int'(u_mem_port.u_fill.u_release_queue.count_q);
     valid_count = 0;
     for (int unsigned entry = 0; entry < TrackerEntries; entry++) begin
       valid_count += int'(u_mem_port.tracker_valid_q[entry]);
@@ -254,12 +256,15 @@ module hyd_mem_hold_prop #(
     end
   end
 
+  logic [TrackerEntries-1:0] busy;
   logic pointers_ok;
   logic order_ok;
+  logic youngest_ok;
   logic queues_ok;
   logic tracked_ok;
   logic fills_ok;
   logic waits_ok;
+  logic release_ok;
 
   always_comb begin
     pointers_ok = aw_count <= AwDepth && w_count <= WDepth && order_count <= TrackerEntries;
@@ -273,17 +278,32 @@ module hyd_mem_hold_prop #(
         int'(u_mem_port.gen_order[0].u_order.read_ptr_q) + order_count, TrackerEntries
     );
     pointers_ok &= !u_mem_port.w_beat_q || w_count != 0;
+    pointers_ok &= int'(u_mem_port.u_fill.u_release_queue.write_ptr_q) == wrap(
+        int'(u_mem_port.u_fill.u_release_queue.read_ptr_q) + release_count, TrackerEntries
+    );
 
-    // Write order against the tracker, the AW and W queues and the open counts
-    order_ok = order_count == valid_count &&
-        u_mem_port.tracker_full_q == (&u_mem_port.tracker_valid_q) &&
-        (u_mem_port.tracker_full_q || !u_mem_port.tracker_valid_q[u_mem_port.alloc_idx_q]);
+    // Write order against the tracker, the AW and W queues and the open counts.
+    // An entry that holds a fill is busy too, and the search sees the release of
+    // such an entry one cycle late, so a full flag may outlast the last busy entry.
+    busy = u_mem_port.tracker_valid_q | u_mem_port.u_fill.held_valid_q;
+    order_ok = order_count == valid_count && (!(&busy) || u_mem_port.tracker_full_q) &&
+        (u_mem_port.tracker_full_q || !busy[u_mem_port.alloc_idx_q]);
+    youngest_ok = 1'b1;
     for (int unsigned position = 0; position < TrackerEntries; position++) begin
       if (position < order_count) begin
         order_ok &= u_mem_port.tracker_valid_q[order[position]];
         for (int unsigned other = 0; other < position; other++) begin
           order_ok &= order[other] != order[position];
         end
+        // The youngest write of a line is the last of its line in the order
+        younger = 1'b0;
+        for (int unsigned later = position + 1; later < TrackerEntries; later++) begin
+          if (later < order_count) begin
+            younger |= u_mem_port.tracker_line_q[order[later]] ==
+                u_mem_port.tracker_line_q[order[position]];
+          end
+        end
+        youngest_ok &= u_mem_port.tracker_youngest_q[order[position]] == !younger;
       end
     end
     queues_ok = order_count == retiring + int'(aw_open_q) + aw_count &&
@@ -298,9 +318,15 @@ module hyd_mem_hold_prop #(
         u_mem_port.tracker_line_q[order[wrap(retiring+int'(ahead_q), TrackerEntries)]] == line_i;
   end
 
-  // Fills of the line in the intake, the held slots and AR, against the tracker
+  // Fills of the line in the intake, on tracker entries, in the release
+  // register and on AR, against the tracker. A held fill has the line of its
+  // entry. It waits on the youngest write of its line, and once that write has
+  // seen B no write of the line is left.
   int unsigned fills_of_line;
   logic [TrackerEntries-1:0] line_writes;
+  logic [TrackerEntries-1:0] released;
+  logic [TrackerIdxWidth-1:0] queued;
+  int unsigned released_count;
 
   always_comb begin
     for (int unsigned entry = 0; entry < TrackerEntries; entry++) begin
@@ -309,20 +335,45 @@ module hyd_mem_hold_prop #(
     end
     fills_of_line = int'(u_mem_port.u_fill.intake_valid_q[0] &&
                          u_mem_port.u_fill.intake_q[0].line == line_i) +
+        int'(u_mem_port.u_fill.release_valid_q && u_mem_port.u_fill.release_q.line == line_i) +
         int'(u_mem_port.u_fill.ar_valid_q && u_mem_port.u_fill.ar_entry_q.line == line_i);
     waits_ok = !(u_mem_port.u_fill.ar_valid_q && u_mem_port.u_fill.ar_entry_q.line == line_i &&
-                 line_writes != '0);
-    for (int unsigned slot = 0; slot < 4; slot++) begin
-      if (u_mem_port.u_fill.slot_valid_q[slot] &&
-          u_mem_port.u_fill.slot_entry_q[slot].line == line_i) begin
+                 line_writes != '0) &&
+        !(u_mem_port.u_fill.release_valid_q && u_mem_port.u_fill.release_q.line == line_i &&
+          line_writes != '0);
+    for (int unsigned entry = 0; entry < TrackerEntries; entry++) begin
+      if (u_mem_port.u_fill.held_valid_q[entry] && u_mem_port.tracker_line_q[entry] == line_i) begin
         fills_of_line += 1;
-        waits_ok &= (line_writes & ~u_mem_port.u_fill.slot_wait_q[slot]) == '0;
+        waits_ok &= u_mem_port.tracker_valid_q[entry] ? u_mem_port.tracker_youngest_q[entry] :
+            line_writes == '0;
       end
     end
-    // A held write-back of the line began before any fill of it, which then waits in the intake
+    // A held write-back of the line began before any fill of it, which then
+    // waits in the intake, and a held fill of the line is its only one
     fills_ok = fills_of_line == int'(fills_open_q) &&
         !(wb_held_q && wb_line_q == line_i && fills_of_line != int'(
-        u_mem_port.u_fill.intake_valid_q[0] && u_mem_port.u_fill.intake_q[0].line == line_i));
+        u_mem_port.u_fill.intake_valid_q[0] && u_mem_port.u_fill.intake_q[0].line == line_i)) &&
+        !(fill_held_q && fill_req_q.line == line_i && fills_open_q != '0);
+
+    // The release queue holds each entry whose fill has seen its B, once
+    released = u_mem_port.u_fill.held_valid_q & ~u_mem_port.tracker_valid_q;
+    released_count = 0;
+    for (int unsigned entry = 0; entry < TrackerEntries; entry++) begin
+      released_count += int'(released[entry]);
+    end
+    release_ok = release_count == released_count;
+    for (int unsigned position = 0; position < TrackerEntries; position++) begin
+      queued = u_mem_port.u_fill.u_release_queue.storage_q[
+          wrap(int'(u_mem_port.u_fill.u_release_queue.read_ptr_q)+position, TrackerEntries)];
+      if (position < release_count) begin
+        release_ok &= released[queued];
+        for (int unsigned other = 0; other < position; other++) begin
+          release_ok &= u_mem_port.u_fill.u_release_queue.storage_q[
+              wrap(int'(u_mem_port.u_fill.u_release_queue.read_ptr_q)+other, TrackerEntries)] !=
+              queued;
+        end
+      end
+    end
   end
 
 `ifdef FORMAL
@@ -353,6 +404,8 @@ module hyd_mem_hold_prop #(
       assert (tracked_ok);
       assert (fills_ok);
       assert (waits_ok);
+      assert (youngest_ok);
+      assert (release_ok);
     end
   end
 `else
@@ -368,6 +421,8 @@ module hyd_mem_hold_prop #(
   else $error("fill request withdrawn");
   assume property (wb_valid_i && !wb_ready_o |=> wb_valid_i && $stable(wb_i))
   else $error("write-back withdrawn");
+  assume property (fill_legal)
+  else $error("second fill of %h", line_i);
   assume property (wb_legal)
   else $error("write-back of %h started while its fill waits", wb_i.line);
   assume property (b_legal)
@@ -391,6 +446,10 @@ module hyd_mem_hold_prop #(
   else $error("%0d fills of %h counted, %0d open", fills_of_line, line_i, fills_open_q);
   assert property (waits_ok)
   else $error("fill of %h does not wait for every write of it", line_i);
+  assert property (youngest_ok)
+  else $error("youngest flags disagree with the write order");
+  assert property (release_ok)
+  else $error("release queue disagrees with the held fills that saw B");
 `endif
 
 endmodule

@@ -30,7 +30,6 @@ module hyd_mem_hold_tb;
   logic wb_ready;
   logic b_ready;
   logic b_allowed;
-  logic fill_pending;
 
   hyd_mem_hold_prop #(
       .TrackerEntries(TrackerEntries)
@@ -57,8 +56,7 @@ module hyd_mem_hold_tb;
       .r_ready_o       (r_ready),
       .ar_taken_o      (ar_taken),
       .ar_id_o         (ar_id),
-      .b_allowed_o     (b_allowed),
-      .fill_pending_o  (fill_pending)
+      .b_allowed_o     (b_allowed)
   );
 
   initial begin
@@ -83,6 +81,7 @@ module hyd_mem_hold_tb;
 
   logic [MemIdWidth-1:0] reads[$];
   logic [NumMshrs-1:0] mshr_busy;
+  logic [NumMshrs-1:0][LineAddrWidth-1:0] mshr_line;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -99,6 +98,15 @@ module hyd_mem_hold_tb;
     return lines[$urandom%NumLines];
   endfunction
 
+  // A slice fetches a line with one MSHR at a time, and writes back no line
+  // that it is fetching
+  function automatic logic fetching(logic [LineAddrWidth-1:0] candidate);
+    for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+      if (mshr_busy[mshr] && mshr_line[mshr] == candidate) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // One cycle of the slice and the memory
   int unsigned fills;
   int unsigned writes;
@@ -111,18 +119,19 @@ module hyd_mem_hold_tb;
     // An MSHR is busy from its fill request to the last beat of its data
     if (!fill_valid || fill_taken_q) begin
       mshr = MshrIdxWidth'($urandom);
-      fill_valid = ($urandom % 100) < fill_percent && !mshr_busy[mshr];
-      fill_req = '{line: pick_line(), mshr: mshr};
+      next_line = pick_line();
+      fill_valid = ($urandom % 100) < fill_percent && !mshr_busy[mshr] && !fetching(next_line);
+      fill_req = '{line: next_line, mshr: mshr};
       if (fill_valid) begin
         mshr_busy[mshr] = 1'b1;
+        mshr_line[mshr] = next_line;
         fills++;
       end
     end
 
-    // A slice does not start a write-back of a line its fill is waiting for
     if (!wb_valid || wb_taken_q) begin
       next_line = pick_line();
-      wb_valid  = ($urandom % 100) < wb_percent && !(next_line == line && fill_pending);
+      wb_valid  = ($urandom % 100) < wb_percent && !fetching(next_line);
       wb.line   = next_line;
       wb.mask   = {$urandom, $urandom} | LineMaskWidth'(1);
       wb.poison = '0;

@@ -3,9 +3,9 @@
 // Write-backs are taken a whole line at a time into a two-line buffer, so W
 // runs without a bubble between lines, and their line addresses stay in the
 // write tracker until B. Fills are compared with the tracker, and a fill whose
-// line is still being written is held aside until that B while later fills go
-// ahead. With two slices, round robin picks the slice for each whole write, and
-// the IDs carry the slice.
+// line is still being written is held on the entry of the youngest write of the
+// line until its B while later fills go ahead. With two slices, round robin
+// picks the slice for each whole write, and the IDs carry the slice.
 module hyd_mem_port #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter type axi_req_t = hyd_pkg::hyd_mem_axi_req_t,
@@ -40,7 +40,6 @@ module hyd_mem_port #(
   localparam int unsigned ReadIdWidth = $clog2(NumReadIds);
   localparam int unsigned TrackerEntries = Cfg.TrackerEntries;
   localparam int unsigned TrackerIdxWidth = $clog2(TrackerEntries);
-  localparam int unsigned HeldSlots = 4;
   localparam int unsigned ErrQueueDepth = 4;
   localparam int unsigned AwQueueDepth = 4;
   localparam int unsigned WQueueDepth = 2;
@@ -82,12 +81,15 @@ module hyd_mem_port #(
   // ---------------------------------------------------------------------------
   logic [TrackerEntries-1:0] tracker_valid_q;
   logic [TrackerEntries-1:0][LineAddrWidth-1:0] tracker_line_q;
+  logic [TrackerEntries-1:0] tracker_youngest_q;
+  logic [TrackerEntries-1:0] tracker_held;
+  logic [TrackerEntries-1:0] same_line_vec;
   tracker_idx_t alloc_idx_q;
   logic tracker_full_q;
   logic [TrackerEntries-1:0] free_vec;
   logic [TrackerEntries-1:0] alloc_vec;
   logic [TrackerEntries-1:0] tracker_valid_next;
-  logic [TrackerEntries-1:0] kept_valid;
+  logic [TrackerEntries-1:0] kept_busy;
   logic [TrackerEntries-1:0] kept_and_alloc;
   tracker_idx_t lowest_if_idle;
   tracker_idx_t lowest_if_taken;
@@ -299,16 +301,19 @@ module hyd_mem_port #(
   // Write tracker
   // ---------------------------------------------------------------------------
   // The next free entry is searched for both outcomes of this cycle's
-  // write-back, so the slow intake handshake only picks one of the two.
+  // write-back, so the slow intake handshake only picks one of the two. An
+  // entry that holds a fill stays out of the search until the fill leaves for
+  // AR, and the search sees it leave one cycle late to keep the fill issue's
+  // release off this path.
   assign tracker_valid_next = (tracker_valid_q & ~free_vec) | alloc_vec;
-  assign kept_valid = tracker_valid_q & ~free_vec;
-  assign kept_and_alloc = kept_valid | (TrackerEntries'(1) << alloc_idx_q);
+  assign kept_busy = (tracker_valid_q & ~free_vec) | tracker_held;
+  assign kept_and_alloc = kept_busy | (TrackerEntries'(1) << alloc_idx_q);
 
   always_comb begin
     lowest_if_idle  = '0;
     lowest_if_taken = '0;
     for (int i = TrackerEntries - 1; i >= 0; i--) begin
-      if (!kept_valid[i]) begin
+      if (!kept_busy[i]) begin
         lowest_if_idle = tracker_idx_t'(i);
       end
       if (!kept_and_alloc[i]) begin
@@ -325,7 +330,22 @@ module hyd_mem_port #(
     end else begin
       tracker_valid_q <= tracker_valid_next;
       alloc_idx_q <= wb_accept ? lowest_if_taken : lowest_if_idle;
-      tracker_full_q <= wb_accept ? &kept_and_alloc : &kept_valid;
+      tracker_full_q <= wb_accept ? &kept_and_alloc : &kept_busy;
+    end
+  end
+
+  // Youngest write of each line
+  always_comb begin
+    for (int unsigned i = 0; i < TrackerEntries; i++) begin
+      same_line_vec[i] = tracker_valid_q[i] && (tracker_line_q[i] == wb_selected.line);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracker_youngest_q <= '0;
+    end else if (wb_accept) begin
+      tracker_youngest_q <= (tracker_youngest_q & ~same_line_vec) | alloc_vec;
     end
   end
 
@@ -348,8 +368,7 @@ module hyd_mem_port #(
 
   hyd_mem_fill_issue #(
       .Cfg(Cfg),
-      .NumClients(NumClients),
-      .HeldSlots(HeldSlots)
+      .NumClients(NumClients)
   ) u_fill (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -358,7 +377,11 @@ module hyd_mem_port #(
       .fill_req_ready_o(fill_req_ready_o),
       .tracker_valid_i(tracker_valid_q),
       .tracker_line_i(tracker_line_q),
+      .tracker_youngest_i(tracker_youngest_q),
       .tracker_free_i(free_vec),
+      .free_valid_i(b_valid_q),
+      .free_idx_i(free_idx),
+      .tracker_held_o(tracker_held),
       .wb_valid_i(wb_valid_i),
       .wb_line_i(wb_lines),
       .ar_valid_o(ar_valid),
@@ -534,14 +557,39 @@ module hyd_mem_port #(
   end
 
   // Tracker
-  assert property (wb_accept |-> !tracker_valid_q[alloc_idx_q])
+  assert property (wb_accept |-> !tracker_valid_q[alloc_idx_q] && !tracker_held[alloc_idx_q])
   else $error("hyd_mem_port: write tracker overflow");
   assert property (b_valid_q |-> (int'(b_client) < NumClients) && !order_empty[b_client])
   else $error("hyd_mem_port: B without an outstanding write");
   assert property (b_valid_q |-> tracker_valid_q[free_idx])
   else $error("hyd_mem_port: B retires a free tracker entry");
 
+  // A line belongs to one slice, so the B of its youngest write is the last of
+  // its writes to return
+  client_t [TrackerEntries-1:0] tracker_client_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wb_accept) begin
+      tracker_client_q[alloc_idx_q] <= wb_grant_idx;
+    end
+  end
+
+  for (genvar i = 0; i < TrackerEntries; i++) begin : gen_tracker_checks
+    assert property (wb_accept && same_line_vec[i] |-> tracker_client_q[i] == wb_grant_idx)
+    else $error("hyd_mem_port: line %h written back by two slices", wb_selected.line);
+  end
+
   // Reads
+  for (genvar client = 0; client < NumClients; client++) begin : gen_fill_checks
+    logic [ReadIdWidth-1:0] fill_read_id;
+
+    assign fill_read_id = read_index(client_t'(client), fill_req_i[client].mshr);
+
+    assert property (fill_req_valid_i[client] && fill_req_ready_o[client] |->
+                     !read_pending_q[fill_read_id])
+    else
+      $error("hyd_mem_port: fill of MSHR %0d with its read outstanding", fill_req_i[client].mshr);
+  end
   assert property (ar_handshake |-> !read_pending_q[ar_read_id])
   else $error("hyd_mem_port: fill issued for an ID with a fill outstanding");
   assert property (r_valid_q |-> (int'(r_client) < NumClients) && read_pending_q[r_read_id])

@@ -18,6 +18,8 @@ module mem_tb;
   localparam int unsigned BubbleLines = 48;
   localparam int unsigned HeldCycles = 1500;
   localparam int unsigned StormCycles = 1000;
+  localparam int unsigned BurstMin = 5;
+  localparam int unsigned BurstMax = 10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -70,9 +72,12 @@ module mem_tb;
   int w_last;
   int w_beats;
   int max_tracker;
+  bit tracker_filled;
   int same_cycle_fills;
   int compare_retries;
   int deferred_compares;
+  int contests;
+  int fill_since[NumClients];
   int passed;
   int failed;
 
@@ -92,13 +97,23 @@ module mem_tb;
     axi_rsp = rsp;
     #1;
 
-    // Aim a write-back at the fill that is being compared with the tracker
+    // Aim a write-back at the fill that is being compared with the tracker. A
+    // slice never offers a write-back of a line whose fill it has handed over,
+    // so the aim is withdrawn unless the port takes it in this cycle.
     if (dut.u_fill.compare_valid && cycle % 3 == 0) begin
       int c;
+      bit aimed;
       c = int'(dut.u_fill.compare_entry.client);
+      aimed = !drivers[c].wb_valid;
       drivers[c].compare_cycle_wb(dut.u_fill.compare_entry.line);
+      aimed &= drivers[c].wb_valid;
       wb_valid[c] = drivers[c].wb_valid;
       wb[c] = drivers[c].wb;
+      #1;
+      if (aimed && !wb_ready[c]) begin
+        drivers[c].wb_valid = 0;
+        wb_valid[c] = 1'b0;
+      end
     end
     #1;
 
@@ -108,6 +123,9 @@ module mem_tb;
         fill_req_valid[c] = drivers[c].fill_valid;
         fill_req[c] = drivers[c].fill;
       end
+    end
+    for (int c = 0; c < NumClients; c++) begin
+      if (fill_req_valid[c] && fill_since[c] < 0) fill_since[c] = cycle;
     end
     #1;
 
@@ -133,7 +151,8 @@ module mem_tb;
     for (int c = 0; c < NumClients; c++) begin
       if (fill_req_valid[c] && fill_req_ready[c]) begin
         if (wb_valid[c] && wb_ready[c] && wb[c].line == fill_req[c].line) same_cycle_fills++;
-        board.on_fill_accept(c, fill_req[c], cycle);
+        board.on_fill_accept(c, fill_req[c], cycle, fill_since[c]);
+        fill_since[c] = -1;
         drivers[c].fill_valid = 0;
         drivers[c].fills_sent++;
       end
@@ -155,8 +174,85 @@ module mem_tb;
     end
     slave.observe(cycle, axi_req, axi_rsp);
     if (dut.u_fill.compare_valid && !(|dut.u_fill.intake_take)) compare_retries++;
-    if ($countones(dut.tracker_valid_q) > max_tracker)
-      max_tracker = $countones(dut.tracker_valid_q);
+    if (dut.u_fill.contest) contests++;
+    if (board.in_flight.size() > max_tracker) max_tracker = board.in_flight.size();
+    tracker_filled |= dut.tracker_full_q;
+  endtask
+
+  typedef struct {
+    line_t line;
+    int    since;
+    bit    victim;
+  } queued_fill_t;
+
+  queued_fill_t fill_queue[NumClients][$];
+  int victims_queued;
+
+  function automatic line_t fresh_line(int c);
+    return line_t'(($urandom_range(0, 1 << 24) << 1) | c);
+  endfunction
+
+  function automatic void queue_fill(int c, line_t line, bit victim);
+    fill_queue[c].push_back('{line: line, since: cycle + 1, victim: victim});
+    victims_queued += int'(victim);
+  endfunction
+
+  // One cycle in which each client offers the oldest fill of its queue. A fill
+  // counts from the cycle it was queued, as it would in the slice.
+  task automatic queued_step();
+    for (int c = 0; c < NumClients; c++) begin
+      if (!drivers[c].fill_valid && fill_queue[c].size() > 0) begin
+        if (drivers[c].start_fill(fill_queue[c][0].line)) begin
+          fill_since[c] = fill_queue[c][0].since;
+          victims_queued -= int'(fill_queue[c][0].victim);
+          void'(fill_queue[c].pop_front());
+        end
+      end
+    end
+    step();
+  endtask
+
+  // Held burst: client 0 writes back some lines and refetches them all while
+  // their B is slow. Every client then asks for four other lines, and more at
+  // random, until the last held fill has gone.
+  task automatic held_burst(int unsigned count);
+    line_t victims[$];
+    int waited;
+
+    set_traffic(0, 0);
+    while (victims.size() < count) begin
+      line_t line;
+      bit seen;
+      line = fresh_line(0);
+      seen = 0;
+      foreach (victims[i]) seen |= victims[i] == line;
+      if (!seen) victims.push_back(line);
+    end
+
+    foreach (victims[i]) begin
+      drivers[0].start_wb(victims[i]);
+      do step(); while (drivers[0].wb_valid);
+    end
+    repeat (60) step();
+
+    foreach (victims[i]) queue_fill(0, victims[i], 1);
+    repeat (20) queued_step();
+
+    for (int c = 0; c < NumClients; c++) begin
+      repeat (4) queue_fill(c, fresh_line(c), 0);
+    end
+    waited = 0;
+    while ((victims_queued > 0 || board.held_waiting() > 0) && waited < DrainLimit) begin
+      for (int c = 0; c < NumClients; c++) begin
+        if (chance(10)) queue_fill(c, fresh_line(c), 0);
+      end
+      queued_step();
+      waited++;
+    end
+    for (int c = 0; c < NumClients; c++) begin
+      while (fill_queue[c].size() > 0) queued_step();
+    end
+    drain($sformatf("held burst of %0d", count));
   endtask
 
   task automatic set_traffic(bit fills, bit wbs);
@@ -206,9 +302,12 @@ module mem_tb;
     cycle = 0;
     w_beats = 0;
     max_tracker = 0;
+    tracker_filled = 0;
     same_cycle_fills = 0;
     compare_retries = 0;
     deferred_compares = 0;
+    contests = 0;
+    foreach (fill_since[c]) fill_since[c] = -1;
     passed = 0;
     failed = 0;
     repeat (3) @(negedge clk);
@@ -270,6 +369,41 @@ module mem_tb;
       else failed++;
     end
 
+    // Held bursts: more fills wait for B than a slice has write-backs in
+    // flight, and neither they nor fresh fills may be kept from AR
+    begin
+      int errors_before;
+      int overtakes_before;
+      int held_before;
+      int contests_before;
+      errors_before = board.errors;
+      contests_before = contests;
+      overtakes_before = board.overtakes;
+      held_before = board.held_fills;
+      slave.read_latency_min = 20;
+      slave.read_latency_max = 20;
+      slave.write_latency_min = 600;
+      slave.write_latency_max = 700;
+      board.max_free_latency = 0;
+      board.check_fill_latency = 1;
+      board.check_held_latency = 1;
+      for (int unsigned count = BurstMin; count <= BurstMax; count++) held_burst(count);
+      board.check_fill_latency = 0;
+      board.check_held_latency = 0;
+      slave.read_latency_min   = 4;
+      $display(
+          "MEASURE held_burst held %0d overtaken %0d contests %0d max_free_latency %0d max_held_latency %0d",
+          board.held_fills - held_before, board.overtakes - overtakes_before,
+          contests - contests_before, board.max_free_latency, board.max_held_latency);
+      if (board.held_fills - held_before != (BurstMin + BurstMax) * (BurstMax - BurstMin + 1) / 2) begin
+        board.fail("held burst: not every refetch was held");
+      end
+      if (board.overtakes == overtakes_before) board.fail("held burst: no fill passed a held fill");
+      if (contests == contests_before) board.fail("held burst: no released fill met a fresh one");
+      if (board.errors == errors_before) passed++;
+      else failed++;
+    end
+
     // Error storm: every read and write fails, so R and B error events meet in
     // most cycles and none may be lost
     begin
@@ -321,7 +455,7 @@ module mem_tb;
     $display("MEASURE writes %0d", board.writes_done);
     $display("MEASURE fill_error_beats %0d", board.fill_errors);
     $display("MEASURE write_errors %0d", board.write_errors);
-    $display("MEASURE tracker_max %0d entries", max_tracker);
+    $display("MEASURE writes_in_flight_max %0d", max_tracker);
     $display("MEASURE same_cycle_fills %0d", same_cycle_fills);
     $display("MEASURE compare_retries %0d cycles", compare_retries);
     $display("MEASURE deferred_compares %0d", deferred_compares);
@@ -329,7 +463,7 @@ module mem_tb;
     if (board.fills_done < 500 || board.writes_done < 500) begin
       board.fail("too little traffic");
     end
-    if (max_tracker != HydArrayCfg.TrackerEntries) board.fail("the tracker never filled");
+    if (!tracker_filled) board.fail("the tracker never filled");
     if (same_cycle_fills == 0) board.fail("no fill was taken with its line's write-back");
     if (deferred_compares == 0) board.fail("no write-back was taken in its fill's compare cycle");
     if (board.errors != 0) begin

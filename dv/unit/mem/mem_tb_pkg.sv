@@ -69,6 +69,7 @@ package mem_tb_pkg;
       line_data_t data;
       poison_t    poison;
       int         accept_cycle;
+      int         request_cycle;
       int         beats;
       bit         issued;
       int         compare_cycle;
@@ -121,6 +122,13 @@ package mem_tb_pkg;
     int overtakes;
     int fill_order;
 
+    // A held fill must reach AR within this bound of its line's last B while
+    // check_held_latency is set, the bound of a fill that never waited
+    bit check_held_latency;
+    int slow_held_fills;
+    int max_held_latency;
+    int last_b_cycle[line_t];
+
     function new(int unsigned first, int unsigned clients);
       first_slice = first;
       num_clients = clients;
@@ -136,14 +144,6 @@ package mem_tb_pkg;
 
     function int key(int client, int mshr);
       return client * NumMshrs + mshr;
-    endfunction
-
-    function bit line_compared(int client, line_t line);
-      foreach (fills[k]) begin
-        if (k / NumMshrs == client && fills[k].line == line && fills[k].compare_cycle >= 0)
-          return 1;
-      end
-      return 0;
     endfunction
 
     function bit line_fetching(int client, line_t line);
@@ -185,7 +185,8 @@ package mem_tb_pkg;
       in_flight.push_back(entry);
     endfunction
 
-    function void on_fill_accept(int client, hyd_fill_req_t request, int cycle);
+    // The request cycle is when the slice first offered the fill
+    function void on_fill_accept(int client, hyd_fill_req_t request, int cycle, int request_cycle);
       fill_t entry;
       int k;
       k = key(client, request.mshr);
@@ -194,6 +195,7 @@ package mem_tb_pkg;
       entry.line = request.line;
       reference.read(request.line, entry.data, entry.poison);
       entry.accept_cycle = cycle;
+      entry.request_cycle = request_cycle;
       entry.beats = 0;
       entry.issued = 0;
       entry.compare_cycle = -1;
@@ -251,10 +253,26 @@ package mem_tb_pkg;
       end
       fills[k].issued = 1;
 
+      if (fills[k].held && check_held_latency && last_b_cycle.exists(fills[k].line)) begin
+        int latency;
+        latency = cycle - ((last_b_cycle[fills[k].line] > fills[k].request_cycle) ?
+            last_b_cycle[fills[k].line] : fills[k].request_cycle);
+        if (latency > max_held_latency) max_held_latency = latency;
+        if (latency > fill_latency_bound) begin
+          slow_held_fills++;
+          fail($sformatf(
+               "cycle %0d: held fill of line %h reached AR %0d cycles after its B",
+               cycle,
+               fills[k].line,
+               latency
+               ));
+        end
+      end
+
       // A fill with no write of its line in flight must not wait behind one that has
       if (!fills[k].held) begin
         int latency;
-        latency = cycle - fills[k].accept_cycle;
+        latency = cycle - fills[k].request_cycle;
         if (check_fill_latency) begin
           if (latency > max_free_latency) max_free_latency = latency;
           if (latency > fill_latency_bound) begin
@@ -313,7 +331,7 @@ package mem_tb_pkg;
       end
     endfunction
 
-    function void on_b(int client, line_t line, logic [1:0] resp);
+    function void on_b(int client, line_t line, logic [1:0] resp, int cycle);
       int found;
       found = -1;
       foreach (in_flight[i]) begin
@@ -324,6 +342,7 @@ package mem_tb_pkg;
       end else begin
         in_flight.delete(found);
       end
+      last_b_cycle[line] = cycle;
       b_expect[client].push_back(resp);
       if (resp[1]) err_expect.push_back('{kind: ErrWriteResp, line: line});
     endfunction
@@ -391,6 +410,13 @@ package mem_tb_pkg;
         fail($sformatf("unexpected error event kind %0d line %h", event_info.kind, event_info.line
              ));
       else err_expect.delete(found);
+    endfunction
+
+    function int held_waiting();
+      int count;
+      count = 0;
+      foreach (fills[k]) if (fills[k].held && !fills[k].issued) count++;
+      return count;
     endfunction
 
     function bit drained();
@@ -586,7 +612,7 @@ package mem_tb_pkg;
         client = int'(writes[b_pick].id[MemIdWidth-1:MshrIdxWidth]) - int'(board.first_slice);
         memory.write(writes[b_pick].line, writes[b_pick].data, writes[b_pick].strb,
                      writes[b_pick].user);
-        board.on_b(client, writes[b_pick].line, writes[b_pick].resp);
+        board.on_b(client, writes[b_pick].line, writes[b_pick].resp, cycle);
         writes.delete(b_pick);
       end
     endfunction
@@ -657,12 +683,15 @@ package mem_tb_pkg;
         // A slice never fetches a line that is still waiting in its write-back buffer
         if (!(wb_valid && wb.line == line)) void'(start_fill(line));
       end
+      // Nor writes back a line while it fetches it
       if (enable_wb && !wb_valid && chance(wb_percent)) begin
-        line_t line;
-        line = pool[$urandom_range(0, pool.size()-1)];
-        if (!board.line_compared(client, line) && !(fill_valid && fill.line == line)) begin
-          start_wb(line);
+        line_t candidates[$];
+        foreach (pool[i]) begin
+          if (!board.line_fetching(client, pool[i]) && !(fill_valid && fill.line == pool[i])) begin
+            candidates.push_back(pool[i]);
+          end
         end
+        if (candidates.size() > 0) start_wb(candidates[$urandom_range(0, candidates.size()-1)]);
       end
     endfunction
 
