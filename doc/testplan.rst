@@ -580,10 +580,14 @@ section of the interface specification, measured as that section defines.
      - A line written and then read on an idle cache, from every port to
        every slice.
    * - ``load_80``
-     - ``max_hit_wait_80pct``, ``bank_utilization_max``
-     - 80% load over a footprint that gives hits and misses, with a
-       miss-heavy phase that fills the MSHRs and multi-line bursts
-       throughout, about 20,000 cycles.
+     - ``max_hit_wait_80pct``, ``bank_utilization_max``, each per phase
+     - The paced 80% load of full-width bursts of one to four lines, in
+       three phases. The mixed phase (12,000 cycles) sends 20% of the
+       accesses to fresh lines on a memory that answers in 40 to 100
+       cycles. The miss-heavy phase (6,000 cycles) sends 60% to fresh lines
+       on a 150-cycle memory and keeps the MSHRs full. The block is then
+       reset and the hot lines are written again, so in the all-hit phase
+       (8,000 cycles) every access hits.
    * - ``window_ack_latency``
      - ``window_ack_latency``
      - One-line writes to a window on an idle cache, hitting and missing.

@@ -84,6 +84,8 @@ class hyd_test_load_80 extends hyd_test_base;
   int unsigned warm_lines = 8192;
   int unsigned phase_a_cycles = 12000;
   int unsigned phase_b_cycles = 6000;
+  int unsigned phase_c_cycles = 8000;
+  int unsigned queue_limit = 4096;
   longint rd_due[NumReq];
   longint wr_due[NumReq];
   int unsigned rd_next[NumReq];
@@ -93,6 +95,7 @@ class hyd_test_load_80 extends hyd_test_base;
   hyd_offer_t rd_offers[NumReq][$];
   hyd_offer_t wr_offers[NumReq][$];
   longint dropped;
+  int unsigned queued_max;
   int unsigned untraced;
 
   function new(hyd_env e);
@@ -104,18 +107,18 @@ class hyd_test_load_80 extends hyd_test_base;
     return $urandom_range(4, 1);
   endfunction
 
+  // A uniform page of the region, then a uniform first line among those that keep the burst
+  // inside the page
   virtual function hyd_axi_txn load_txn(bit is_write, int unsigned lines, int unsigned cold_percent);
     hyd_axi_txn t;
     addr_t a;
     t = new();
     if (chance(cold_percent)) begin
-      a = fp.cold_base + ((addr_t'($urandom) << 6) % addr_t'(fp.cold_span));
+      a = fp.cold_base + ((addr_t'($urandom) << 12) % addr_t'(fp.cold_span));
     end else begin
-      a = fp.hot_base + ((addr_t'($urandom) << 6) % addr_t'(fp.hot_span));
+      a = fp.hot_base + ((addr_t'($urandom) << 12) % addr_t'(fp.hot_span));
     end
-    a = a & ~addr_t'(63);
-    // Keep the burst inside its page
-    if ((a % 4096) + 64 * lines > 4096) a = a - 64 * lines;
+    a = a + 64 * addr_t'($urandom_range(64 - lines, 0));
     t.make_line(is_write, a, lines);
     t.id = 8'($urandom_range(15, 0));
     return t;
@@ -127,7 +130,7 @@ class hyd_test_load_80 extends hyd_test_base;
     o.lines = is_write ? wr_next[p] : rd_next[p];
     o.due   = is_write ? wr_due[p] : rd_due[p];
     o.cycle = -1;
-    if ((is_write ? env.req[p].aw_q.size() : env.req[p].ar_q.size()) < 64) begin
+    if ((is_write ? env.req[p].aw_q.size() : env.req[p].ar_q.size()) < queue_limit) begin
       hyd_axi_txn t;
       t = load_txn(is_write, o.lines, cold_percent);
       env.req[p].push(t);
@@ -149,10 +152,12 @@ class hyd_test_load_80 extends hyd_test_base;
     end
   endfunction
 
-  // Each port offers 0.4 lines per cycle of reads and of writes
+  // Each port offers 0.4 lines per cycle of reads and of writes. Offers that wait for
+  // ARREADY or AWREADY queue in the agent and do not move the next one.
   task offer(int unsigned cycles, int unsigned cold_read_percent, int unsigned cold_write_percent);
     longint start;
     start = tb_cycle;
+    queued_max = 0;
     for (int p = 0; p < NumReq; p++) begin
       rd_due[p] = 2 * start + 5 * rd_next[p];
       wr_due[p] = 2 * start + 5 * wr_next[p];
@@ -162,6 +167,8 @@ class hyd_test_load_80 extends hyd_test_base;
       for (int p = 0; p < NumReq; p++) begin
         if (2 * tb_cycle >= rd_due[p]) offer_one(p, 0, cold_read_percent);
         if (2 * tb_cycle >= wr_due[p]) offer_one(p, 1, cold_write_percent);
+        if (env.req[p].ar_q.size() > queued_max) queued_max = env.req[p].ar_q.size();
+        if (env.req[p].aw_q.size() > queued_max) queued_max = env.req[p].aw_q.size();
       end
     end
     for (int p = 0; p < NumReq; p++) begin
@@ -336,15 +343,8 @@ class hyd_test_load_80 extends hyd_test_base;
     if (hits == 0) tb_error($sformatf("load %s: no read counted as a hit", phase));
   endfunction
 
-  task body();
-    longint start;
-    real busiest;
-    env.set_latency(60);
-    wait_ready();
-    hyd_probe_clock(env);
-    fp.hot_span = 64 * warm_lines;
-
-    // Warm the hot lines with full-line writes
+  // Hot lines written whole, four to a burst
+  task warm();
     for (int unsigned i = 0; i < warm_lines / 4; i++) begin
       hyd_axi_txn t;
       t = new();
@@ -354,20 +354,66 @@ class hyd_test_load_80 extends hyd_test_base;
       if (i % 64 == 63) env.wait_ports_idle();
     end
     env.wait_ports_idle();
+    foreach (env.req[p]) env.req[p].clear_figures();
+  endtask
+
+  // On an empty cache the hot lines stay resident if no set is given more lines than it has ways
+  function void check_hot_lines_fit();
+    int unsigned per_set[longint];
+    int unsigned most;
+    most = 0;
+    for (int unsigned i = 0; i < warm_lines; i++) begin
+      addr_t a;
+      longint index;
+      a = fp.hot_base + 64 * addr_t'(i);
+      index = longint'(slice_of(a)) * Cfg.SetsPerSlice + set_of(a);
+      if (!per_set.exists(index)) per_set[index] = 0;
+      per_set[index]++;
+      if (per_set[index] > most) most = per_set[index];
+    end
+    tb_measure("load_hot_lines_per_set_max", real'(most), "lines");
+    if (most > Cfg.NumWays) begin
+      tb_error($sformatf("load all_hit: a set holds %0d hot lines, more than its %0d ways", most,
+                         Cfg.NumWays));
+    end
+  endfunction
+
+  function longint memory_reads();
+    longint n;
+    n = 0;
+    foreach (env.mem[m]) n += env.mem[m].ar_count;
+    return n;
+  endfunction
+
+  // One phase of the load, its banks reported once the offers end
+  task load_phase(string phase, int unsigned cycles, int unsigned fresh_percent);
+    real busiest;
+    hyd_perf_probe_pkg::trace_start();
+    hyd_perf_probe_pkg::window_start();
+    offer(cycles, fresh_percent, fresh_percent);
+    busiest = hyd_perf_probe_pkg::bank_utilization_max();
+    report_banks(phase, busiest);
+    tb_measure($sformatf("load_offers_queued_max_%s", phase), real'(queued_max), "requests");
+    env.wait_ports_idle();
+  endtask
+
+  task body();
+    longint start;
+    longint fills;
+    env.set_latency(40, 60);
+    wait_ready();
+    hyd_probe_clock(env);
+    fp.hot_span = 64 * warm_lines;
+    warm();
     foreach (env.req[p]) begin
-      env.req[p].clear_figures();
       env.req[p].keep_hits = 1;
       rd_next[p] = draw_lines();
       wr_next[p] = draw_lines();
     end
-
     start = tb_cycle;
-    hyd_perf_probe_pkg::trace_start();
-    hyd_perf_probe_pkg::window_start();
-    offer(phase_a_cycles, 10, 10);
-    busiest = hyd_perf_probe_pkg::bank_utilization_max();
-    report_banks("mixed", busiest);
-    env.wait_ports_idle();
+
+    // Mixed phase
+    load_phase("mixed", phase_a_cycles, 20);
     for (int p = 0; p < NumReq; p++) begin
       tb_measure($sformatf("load_read_lines_per_cycle_port%0d", p),
                  real'(rd_lines[p]) / real'(phase_a_cycles), "");
@@ -376,20 +422,30 @@ class hyd_test_load_80 extends hyd_test_base;
     end
     report("mixed");
 
-    // Miss-heavy phase: most reads go to cold pages and a slower memory keeps the MSHRs full
+    // Miss-heavy phase: a slower memory keeps the MSHRs full
     env.set_latency(150);
-    hyd_perf_probe_pkg::trace_start();
-    hyd_perf_probe_pkg::window_start();
-    offer(phase_b_cycles, 60, 30);
-    busiest = hyd_perf_probe_pkg::bank_utilization_max();
-    report_banks("miss_heavy", busiest);
-    env.wait_ports_idle();
+    load_phase("miss_heavy", phase_b_cycles, 60);
     report("miss_heavy");
     tb_measure("load_requests_not_accepted", real'(dropped), "requests");
     foreach (env.mem[m]) begin
       tb_measure($sformatf("max_fill_reads_outstanding_mem%0d", m),
                  real'(env.mem[m].max_slice_reads), "reads");
     end
+
+    // All-hit phase. The earlier phases may have filled some sets past their ways, and the
+    // victim choice is free, so we reset the block and write the hot lines again.
+    check_hot_lines_fit();
+    env.set_latency(40, 60);
+    env.reset(16);
+    wait_ready();
+    warm();
+    fills = memory_reads();
+    load_phase("all_hit", phase_c_cycles, 0);
+    if (memory_reads() != fills) begin
+      tb_error($sformatf("load all_hit: %0d fill reads although every line was resident",
+                         memory_reads() - fills));
+    end
+    report("all_hit");
     tb_measure("load_cycles", real'(tb_cycle - start), "cycles");
   endtask
 endclass
