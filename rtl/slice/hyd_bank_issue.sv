@@ -181,7 +181,6 @@ module hyd_bank_issue
   logic queue_busy;
 
   // Issue state
-  logic [NumRequesters-1:0] turn_q;
   logic [NumWaitSlots-1:0][NumWaitSlots-1:0] older_q;
   logic [NumPorts-1:0][RdCreditWidth-1:0] rd_credit_q;
   logic [NumPorts-1:0][AckCreditWidth-1:0] ack_credit_q;
@@ -213,12 +212,19 @@ module hyd_bank_issue
   logic [NumWaitSlots-1:0][NumWaitSlots-1:0] waiters_ahead;
   logic [NumSlots-1:0] slot_oldest_waiter;
   logic [NumSlots-1:0] ready;
+  logic [NumSlots-1:0] short_hold;
+  logic [NumSlots-1:0] pending;
+  logic [NumSlots-1:0] oldest_pending;
   logic [NumSlots-1:0] resv_ok;
   logic [NumSlots-1:0] candidate;
   logic [NumSlots-1:0] eligible;
   logic [NumSlots-1:0] first_in_requester;
   logic [NumRequesters-1:0] requester_ready;
-  logic [NumRequesters-1:0] requester_upper;
+  logic [NumRequesters-1:0] requester_pending;
+  logic [NumRequesters-1:0] turn_ready;
+  logic [NumRequesters-1:0] owner;
+  logic owner_ready;
+  logic [NumRequesters-1:0] fill_in_grant;
   logic [NumRequesters-1:0] grant;
   logic [NumSlots-1:0] pick_any;
   logic [NumSlots-1:0] pick;
@@ -237,6 +243,9 @@ module hyd_bank_issue
   logic walk_eligible;
   logic walk_aged;
   logic walk_first;
+  logic fill_yield;
+  logic fill_yielded_q;
+  logic owner_light;
   logic request_ready;
   logic wbb_ok_other;
   logic [SubBanks-1:0][NumResvKinds-1:0] sub_ok;
@@ -519,11 +528,14 @@ module hyd_bank_issue
       credit_ok = slot_write[i] ? (ack_credit_q[port] != '0) : (rd_credit_q[port] != '0);
       ready[i] = init_done_i && (entry_valid[i] || (entry_arrive[i] && !slot_reserve[i])) &&
           !entry_inflight[i] && !entry_blocked[i] && !waiting && credit_ok &&
-          !(slot_write[i] && hold_writes_i) && !set_busy(hazard_q, bank_set(slot_line[i]));
+          !(slot_write[i] && hold_writes_i);
     end
     ready[HeadSlot] = init_done_i && head_ready &&
         (!head.wait_any || (token_usable && oldest_waiter[HeadWait]) || head_take) &&
-        head_credit_ok[head.port] && !set_busy(hazard_q, bank_set(head.line));
+        head_credit_ok[head.port];
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      short_hold[slot] = set_busy(hazard_q, bank_set(slot_line[slot]));
+    end
     fill_ready = init_done_i && fill_valid_i && !fill_hold_i &&
         !set_busy(hazard_q, bank_set(fill_line_i));
     walk_ready = walk_valid_i && !set_busy(hazard_q, bank_set(walk_line_i));
@@ -534,7 +546,7 @@ module hyd_bank_issue
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       resv_ok[slot] = sub_ok[slot_sub[slot]][slot_partial[slot]?ResvPartial : ResvLookup];
     end
-    candidate = ready & resv_ok;
+    candidate = ready & ~short_hold & resv_ok;
     fill_candidate = fill_ready && sub_ok[sub_bank(Cfg, fill_line_i)][ResvFill];
     walk_candidate = walk_ready && ((walk_op_i == OpInit) ? sub_ok[sub_bank(Cfg, walk_line_i)][
                                     ResvInit] : sub_ok[sub_bank(Cfg, walk_line_i)][ResvWalk]);
@@ -543,6 +555,7 @@ module hyd_bank_issue
   always_comb begin
     wbb_want_o = fill_candidate || (walk_candidate && (walk_op_i == OpWalk));
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      pending[slot]  = ready[slot] && (!slot_reserve[slot] || wbb_ok_other);
       eligible[slot] = candidate[slot];
       if (slot_reserve[slot]) begin
         eligible[slot] = candidate[slot] && wbb_ok_other;
@@ -581,34 +594,94 @@ module hyd_bank_issue
     requester_ready[HeadRequester] = eligible[HeadSlot];
   end
 
-  // Round robin over the requesters, from one past the last one served
-  assign requester_upper = requester_ready & turn_q;
+  // Oldest pending entry of each requester: held only by its sub-bank's
+  // reservations or its set's hazard, if at all. A requester's turn is taken
+  // by this entry alone.
+  always_comb begin
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      oldest_pending[i] = pending[i] && ((pending[(i/Depth)*Depth+:Depth] & entry_ahead[i]) == '0);
+    end
+    oldest_pending[HeadSlot] = pending[HeadSlot];
+    for (int unsigned requester = 0; requester < HeadRequester; requester++) begin
+      requester_pending[requester] = pending[requester*Depth+:Depth] != '0;
+      turn_ready[requester] =
+          (oldest_pending[requester*Depth+:Depth] & eligible[requester*Depth+:Depth]) != '0;
+    end
+    requester_pending[HeadRequester] = pending[HeadSlot];
+    turn_ready[HeadRequester] = eligible[HeadSlot];
+  end
+
+  // Turns: the owner is the first requester from the turn pointer with a
+  // pending entry, and it is granted once that entry is eligible. While a
+  // short hold keeps it back, the pointer stays on it and the cycle goes to
+  // the requesters with an eligible entry in a rotation of its own, from the
+  // fill-in pointer. Otherwise a fill pass's reservations that land on the
+  // owner's turn would send it to the back of the rotation every time.
+  logic [NumRequesters-1:0] turn_q;
+  logic [NumRequesters-1:0] fill_in_q;
+  logic [NumRequesters-1:0] turn_next;
+  logic [NumRequesters-1:0] pending_upper;
+  logic [NumRequesters-1:0] ready_upper;
+
+  assign pending_upper = requester_pending & turn_q;
+  assign ready_upper   = requester_ready & fill_in_q;
 
   always_comb begin
-    grant = '0;
+    owner = '0;
     for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
-      if (requester_ready[requester]) begin
-        grant = '0;
-        grant[requester] = 1'b1;
+      if (requester_pending[requester]) begin
+        owner = '0;
+        owner[requester] = 1'b1;
       end
     end
-    if (requester_upper != '0) begin
+    if (pending_upper != '0) begin
       for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
-        if (requester_upper[requester]) begin
-          grant = '0;
-          grant[requester] = 1'b1;
+        if (pending_upper[requester]) begin
+          owner = '0;
+          owner[requester] = 1'b1;
         end
       end
     end
+    fill_in_grant = '0;
+    for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
+      if (requester_ready[requester]) begin
+        fill_in_grant = '0;
+        fill_in_grant[requester] = 1'b1;
+      end
+    end
+    if (ready_upper != '0) begin
+      for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
+        if (ready_upper[requester]) begin
+          fill_in_grant = '0;
+          fill_in_grant[requester] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign owner_ready = (owner & turn_ready) != '0;
+  assign grant = owner_ready ? owner : fill_in_grant;
+
+  // A fill pass yields to an owner whose turn entry is eligible, once in a
+  // row, so the pass's reservations can't push the owner off its turn again
+  // and again. An entry that may take a write-back entry gets no yield,
+  // because the two would race for it. The yield selects between the pass's
+  // line and the picked line, which comes later, so the path to the tag RAM
+  // address gains no gate.
+  always_comb begin
+    owner_light = owner[HeadRequester] && eligible[HeadSlot];
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      if (owner[i/Depth] && oldest_pending[i] && eligible[i] && !slot_reserve[i]) begin
+        owner_light = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned i = 0; i < NumEntries; i++) begin
       pick_any[i] = first_in_requester[i] && grant[i/Depth];
     end
     pick_any[HeadSlot] = first_in_requester[HeadSlot] && grant[HeadRequester];
-  end
-
-  logic [NumRequesters-1:0] turn_next;
-
-  always_comb begin
     turn_next = '0;
     for (int unsigned requester = 1; requester < NumRequesters; requester++) begin
       turn_next[requester] = turn_next[requester-1] || grant[requester-1];
@@ -618,8 +691,13 @@ module hyd_bank_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '1;
+      fill_in_q <= '1;
     end else if (issue_request) begin
-      turn_q <= turn_next;
+      if (owner_ready) begin
+        turn_q <= turn_next;
+      end else begin
+        fill_in_q <= turn_next;
+      end
     end
   end
 
@@ -637,8 +715,9 @@ module hyd_bank_issue
   always_comb begin
     walk_issue_o = walk_eligible &&
         (walk_slot_i || (!fill_eligible && (walk_urgent_i || walk_aged || !request_ready)));
-    fill_issue_o = fill_eligible && !(walk_slot_i && walk_eligible);
-    issue_request = request_ready && !fill_eligible && !walk_first;
+    fill_yield = fill_eligible && owner_ready && owner_light && !fill_yielded_q && !walk_first;
+    fill_issue_o = fill_eligible && !(walk_slot_i && walk_eligible) && !fill_yield;
+    issue_request = request_ready && (!fill_eligible || fill_yield) && !walk_first;
     pick = issue_request ? pick_any : '0;
   end
 
@@ -775,7 +854,9 @@ module hyd_bank_issue
       waiter_age_q <= '0;
       waiting_q <= 1'b0;
       walk_wait_q <= '0;
+      fill_yielded_q <= 1'b0;
     end else begin
+      fill_yielded_q <= fill_yield;
       hazard_q[1] <= issue_hazard;
       for (int unsigned stage = 2; stage <= PipeStages; stage++) begin
         hazard_q[stage] <= hazard_q[stage-1];
@@ -837,6 +918,8 @@ module hyd_bank_issue
   assign idle_o = entry_idle && !queue_busy && !hazard_q[1].valid && !hazard_q[2].valid &&
       !hazard_q[3].valid && !hazard_q[4].valid;
 
+
+
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
@@ -867,9 +950,10 @@ module hyd_bank_issue
     end
   end
 
-  // Round robin: a requester that stays ready is passed by each other
-  // requester at most once
-  localparam int unsigned PassWidth = $clog2(NumRequesters + 1);
+  // Turns: a requester that stays ready is passed at most once by each other
+  // owner and once by each other requester filling in
+  localparam int unsigned PassLimit = 2 * NumRequesters - 2;
+  localparam int unsigned PassWidth = $clog2(PassLimit + 1);
   logic [NumRequesters-1:0][PassWidth-1:0] passed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -887,8 +971,8 @@ module hyd_bank_issue
   end
 
   for (genvar requester = 0; requester < NumRequesters; requester++) begin : gen_turn_assert
-    assert property (passed_q[requester] < PassWidth'(NumRequesters))
-    else $error("hyd_bank_issue: requester %0d passed twice by another", requester);
+    assert property (passed_q[requester] <= PassWidth'(PassLimit))
+    else $error("hyd_bank_issue: requester %0d passed more than %0d times", requester, PassLimit);
   end
 
   assert property (issue_request |-> pick != '0)
