@@ -61,6 +61,9 @@ localparam int unsigned SliceShift = $clog2(NumSlices);
 localparam int unsigned LinesPerSlice = Cfg.SetsPerSlice * Cfg.NumWays;
 localparam int unsigned CacheLines = NumSlices * LinesPerSlice;
 localparam int unsigned MaxLineLimit = 20'hf_ffff;
+// Cycles a count may take to follow the last B, with margin over the tens that
+// the specification allows
+localparam int unsigned CountSettleCycles = 200;
 
 // AxUSER of a tagged request
 function automatic bit [ReqUserWidth-1:0] part_user(int unsigned part, bit stash_hint = 0);
@@ -584,9 +587,12 @@ class hyd_test_ext extends hyd_test_base;
     end
   endtask
 
+  // The counts of full-line write misses follow their fill passes, which the
+  // specification lets lag the last B by tens of cycles
   task quiesce();
     env.wait_ports_idle();
     wait_memory_idle();
+    env.wait_cycles(CountSettleCycles);
   endtask
 
   // CNT_DIRTY never passes PART_DIRTY_CAP; with exact set, every count equals the model's
