@@ -539,32 +539,54 @@ read of its port. A write entry keeps its line data and byte mask in flops of
 its port, because all ports can deliver a write to one bank in the same cycle.
 Read entries hold no data. A request stays in its entry until S1 accepts it,
 or for a read, until S1 moves it into the bank's wait queue, and the credit
-returns then. Within a port, a read waits for the older writes of its line,
-and a write waits for the older reads and writes of its line. Each entry
-records those older entries when it arrives. Nothing else orders the
-requests of one port, because the port itself keeps same-ID reads of one line
-in order.
+returns then. Within a port, a write waits for the older reads and writes
+of its line, which it records when it arrives. A read waits for no write of
+its port, so a write that is held at a dirty cap never holds back a read of
+its line. Nothing else orders the requests of one port, because the port
+itself keeps same-ID reads of one line in order.
 
 Each cycle the issue stage picks one operation among the fill pass offered by
 the MSHR file, the walker and the requests. A fill pass that can issue in the
-cycle goes first, except in the walker's guaranteed slot (see below), and a
-fill pass that is held lets the requests go. The requests form requesters of
-their own: the read entries of each port, the write entries of each port and
-the head of the wait queue, nine requesters in a bank of the array build and
-seven in the edge build. The requesters with an
-eligible candidate take turns round robin, and inside a requester the eligible
-entry that arrived first goes. A read may therefore pass older writes of its
-own port, except to the same line, and a hit waits at issue for one turn of
-each other busy requester and for the older reads of its own port in the bank,
-never for a stream of younger requests. A request can issue in the cycle it
-reaches the bank, which the 10-cycle hit needs, and it counts as the youngest
-of its requester. An arriving read can do so only while its port has no
-write entry in the bank, and an arriving write only while its port has no
-entry at all there. Otherwise it waits a cycle in its entry. This keeps the
-same-line compare of the arrival off the issue path. The walker issues in its
-guaranteed slots, after 16 cycles of waiting, or when nothing else is
-eligible. Stamps play no part in the choice. They only pick the waiter that a
-freed MSHR is reserved for (see the wait queue).
+cycle goes first, except in the walker's guaranteed slot (see below) and
+when it yields to the turn owner (below), and a fill pass that is held lets
+the requests go. The requests form requesters of their own: the read entries
+of each port, the write entries of each port and the head of the wait queue,
+nine requesters in a bank of the array build and seven in the edge build.
+
+The requesters take turns. An entry is pending when every hold rule below
+allows it except the two short ones, the array reservations of its sub-bank
+and its set's hazard, and eligible when neither of those holds it either.
+The turn pointer names a requester, and the owner is the first requester
+from the pointer on that has a pending entry. The owner's oldest pending
+entry is its turn entry. When the turn entry is eligible, it issues and the
+pointer moves past the owner. When a short hold keeps it back, the pointer
+stays on the owner, and the cycle goes to the first requester with an
+eligible entry from a second pointer, the fill-in pointer, which then moves
+past that requester. A fill-in issues the oldest eligible entry of its
+requester, which can be a younger entry of the owner itself. So the bank
+never idles while anything is eligible, and a requester that stays eligible
+is passed at most once by each other owner and once by each other fill-in,
+2N - 2 issues for N requesters (16 in the array build, 12 in the edge
+build).
+
+We keep the turn through short holds because a fill pass reserves its
+sub-bank's tag RAM at S2 and data array at S3. When the owner's turn came in
+the cycle of a pass, the pass went first, its reservations then held the
+owner for two cycles, and the rotation moved on, so the owner waited for
+another whole rotation, sometimes several in a row. For the same reason a
+fill pass yields to an owner whose turn entry is eligible, at most one cycle
+in a row, and never in a cycle where the walker goes first. The yield is not
+given to a turn entry that may take a write-back entry, because the two
+would race for it.
+
+A request can issue in the cycle it reaches the bank, which the 10-cycle hit
+needs, and it counts as the youngest of its requester. An arriving write can
+do so only while its port has no entry in the bank, and otherwise waits a
+cycle in its entry, which keeps the same-line compare of the arrival off the
+issue path. A read always can. The walker issues in its guaranteed slots,
+after 16 cycles of waiting, or when nothing else is eligible. Stamps play no
+part in the choice. They only pick the waiter that a freed MSHR is reserved
+for (see the wait queue).
 
 We give each port's reads and writes requesters of their own because with one
 requester per port a hit that arrives behind four full-line writes of its port
@@ -581,8 +603,7 @@ and others may go, when:
 
 - its set has an operation in S1 to S4 that has not yet made its last array
   write (see the table below),
-- it is a buffer entry behind an older entry of its port to the same line
-  (a write for a read, a read or a write for a write),
+- it is a write entry behind an older entry of its port to the same line,
 - it is a write that waits for a particular MSHR to free,
 - it waits for any MSHR and is not the bank's oldest such waiter holding the
   bank's reserved MSHR (see the wait queue),
@@ -592,11 +613,15 @@ and others may go, when:
   by an operation issued earlier,
 - its port has no response or acknowledge space,
 - it may put a line into the write-back buffer and no entry can be reserved,
-- it is a write while a FLUSH_ALL holds writes.
+- it is a write while a FLUSH_ALL holds writes,
+- a fill pass has been offered for eight cycles without issuing, and the
+  candidate is in the pass's sub-bank or may take a write-back entry. A
+  steady pattern of partial writes could otherwise keep the pass's array
+  cycles taken for good.
 
-Fill passes and the walker are never held by a request-buffer entry. This
-breaks the deadlock where a write waits for an MSHR whose own fill pass waits
-behind that write.
+Fill passes and the walker never wait for a request-buffer entry to leave,
+and a fill pass yields at most one cycle in a row. This breaks the deadlock
+where a write waits for an MSHR whose own fill pass waits behind that write.
 
 Each operation uses the bank's RAMs in fixed stages, so its array cycles
 are reserved at issue from its kind alone (``hyd_resv_e``).
