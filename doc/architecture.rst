@@ -539,11 +539,11 @@ read of its port. A write entry keeps its line data and byte mask in flops of
 its port, because all ports can deliver a write to one bank in the same cycle.
 Read entries hold no data. A request stays in its entry until S1 accepts it,
 or for a read, until S1 moves it into the bank's wait queue, and the credit
-returns then. Within a port, a write waits for the older reads and writes
-of its line, which it records when it arrives. A read waits for no write of
-its port, so a write that is held at a dirty cap never holds back a read of
-its line. Nothing else orders the requests of one port, because the port
-itself keeps same-ID reads of one line in order.
+returns then. Within a port, a read waits for the older writes of its line,
+and a write waits for the older reads and writes of its line. Each entry
+records those older entries when it arrives. Nothing else orders the
+requests of one port, because the port itself keeps same-ID reads of one line
+in order.
 
 Each cycle the issue stage picks one operation among the fill pass offered by
 the MSHR file, the walker and the requests. A fill pass that can issue in the
@@ -580,10 +580,11 @@ given to a turn entry that may take a write-back entry, because the two
 would race for it.
 
 A request can issue in the cycle it reaches the bank, which the 10-cycle hit
-needs, and it counts as the youngest of its requester. An arriving write can
-do so only while its port has no entry in the bank, and otherwise waits a
-cycle in its entry, which keeps the same-line compare of the arrival off the
-issue path. A read always can. The walker issues in its guaranteed slots,
+needs, and it counts as the youngest of its requester. An arriving read can
+do so only while its port has no write entry in the bank, and an arriving
+write only while its port has no entry at all there. Otherwise it waits a
+cycle in its entry. This keeps the same-line compare of the arrival off the
+issue path. The walker issues in its guaranteed slots,
 after 16 cycles of waiting, or when nothing else is eligible. Stamps play no
 part in the choice. They only pick the waiter that a freed MSHR is reserved
 for (see the wait queue).
@@ -603,7 +604,8 @@ and others may go, when:
 
 - its set has an operation in S1 to S4 that has not yet made its last array
   write (see the table below),
-- it is a write entry behind an older entry of its port to the same line,
+- it is a buffer entry behind an older entry of its port to the same line
+  (a write for a read, a read or a write for a write),
 - it is a write that waits for a particular MSHR to free,
 - it waits for any MSHR and is not the bank's oldest such waiter holding the
   bank's reserved MSHR (see the wait queue),
@@ -613,11 +615,7 @@ and others may go, when:
   by an operation issued earlier,
 - its port has no response or acknowledge space,
 - it may put a line into the write-back buffer and no entry can be reserved,
-- it is a write while a FLUSH_ALL holds writes,
-- a fill pass has been offered for eight cycles without issuing, and the
-  candidate is in the pass's sub-bank or may take a write-back entry. A
-  steady pattern of partial writes could otherwise keep the pass's array
-  cycles taken for good.
+- it is a write while a FLUSH_ALL holds writes.
 
 Fill passes and the walker never wait for a request-buffer entry to leave,
 and a fill pass yields at most one cycle in a row. This breaks the deadlock
