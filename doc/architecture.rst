@@ -1679,18 +1679,21 @@ Load
 
 At 80% random load each port offers 0.4 lines per cycle of reads and
 0.4 lines per cycle of writes at random addresses and IDs, multi-line bursts
-included, paced as the interface specification defines. A slice then sees
-about 0.8 lookups per cycle, 0.4 per bank, plus fill passes and walker
-visits. Each bank's pipeline stays under one operation per cycle up to a miss
-rate of about 60%, where the memory port's R channel saturates.
+included, paced as the interface specification defines. A slice of the
+array build then sees about 0.8 lookups per cycle, 0.4 per bank, plus fill
+passes and walker visits. In the edge build three ports share four banks, so
+a bank sees 0.6 lookups per cycle, and with fill passes about 0.72 of its
+cycles issue. Each bank's pipeline stays under one operation per cycle up to
+a miss rate of about 60%, where the memory port's R channel saturates.
 
 The specification's bound of 40 cycles leaves 30 above the idle hit. Every
 stage where a hit can queue serves its requesters in turn, so a hit waits at
 each for about one turn of the requesters that are busy there and never for
 all older work:
 
-* at issue, a few cycles behind fill passes and one turn of each other busy
-  requester,
+* at issue, behind fill passes and at most 2N - 2 issues of other
+  requesters (about 21 cycles in the miss-heavy phase of the array build),
+  plus one turn for each older read of its own port in the bank,
 * in the slice's read queues and the response return, each less than half
   busy, one or two cycles,
 * on R, one line piece of each other ARID with a line ready, which the paced
@@ -1700,8 +1703,16 @@ A read that finds no MSHR leaves its read entry for the wait queue and a
 write that waits holds only a write entry, so a port's credits never run out
 behind its misses. When the reorder buffer is full an AR waits in front of
 its handshake, which the bound does not count, so ``load_80`` also reports
-the worst hit counted from ARVALID. ``load_80`` now meets the bound and
-gates on both builds in ``make test``.
+the worst hit counted from ARVALID. ``load_80`` runs a mixed phase (20% fresh
+lines, memory 40 to 100 cycles), a miss-heavy phase (60% fresh lines, memory
+150 cycles) and a phase where every read and write hits, with bursts of one
+to four lines. Over seeds 1 to 8 (``make test-run-load_80.SEED.gate``) the
+worst hit waited 29 to 35 cycles in the mixed phase, 26 to 38 in the
+miss-heavy phase and 22 to 24 with every access a hit on the array build, and
+31 to 40, 22 to 30 and 21 to 25 on the edge build. The edge build has the
+least margin, because its banks are the busiest and the worst hits there wait
+about 20 cycles at issue and up to 7 in the port, where line requests of
+reads and writes leave one per cycle.
 
 In the miss-heavy phase every MSHR is busy and each freed MSHR is looked up
 again exactly once. A bank of the array build then issues about 0.4 first

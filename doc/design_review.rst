@@ -885,3 +885,137 @@ from a test.
      - The test accepts either whole line image for those reads. No RTL
        change.
      - ``model_park_same_id``
+
+Review of turns at issue
+------------------------
+
+With burst lengths drawn uniformly from one to four lines, ``load_80`` found
+read hits waiting up to 55 cycles in the array build's miss-heavy phase,
+almost all of it at issue. A fill pass went first, its tag write at S2 and
+install at S3 then held the owner of the turn for two cycles, and the
+rotation moved on, so the owner waited for another whole rotation. Three
+proposals were reviewed in turn by reading the requirements and the plan.
+The first kept the turn through short holds with a limit of four issues and
+let only a requester's oldest pending entry go. The second, which was built,
+keeps the turn with no limit, gives the held cycles to a second rotation, and
+lets a fill pass yield one cycle to an eligible owner. The third added two
+rules, reads passing a waiting write of their line and a starving fill pass
+holding back its sub-bank, and neither was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - TR-1
+     - Array, miss-heavy phase. The owner's entry is in sub-bank A. A fill
+       pass of A issues, the owner is held for two cycles, a second pass of
+       A issues three cycles later and holds it again, and after four other
+       issues the first proposal's limit moves the pointer on one cycle before
+       the owner becomes eligible.
+     - serious
+     - No limit. The pointer stays on the owner until its turn entry issues,
+       and the held cycles go to the fill-in rotation.
+     - ``load_80`` on both builds, seeds 1 to 8 in the runs below.
+   * - TR-2
+     - With a limit L, a requester that stays eligible is passed L(N - 2) + 1
+       times when each requester ahead of it is held in turn, 29 issues in
+       the array build.
+     - serious
+     - The fill-in rotation moves only on fill-ins, so each other requester
+       passes once as owner and once as fill-in.
+     - Assertion in ``hyd_bank_issue``: a requester that stays eligible is
+       passed at most 2N - 2 times (simulation only, no proof).
+   * - TR-3
+     - Oldest pending first inside a requester. A walker chain keeps one set
+       busy for 64 cycles, and a port's younger hit to another set waits
+       behind its older read of that set.
+     - serious
+     - Only the turn is held. A fill-in takes the oldest eligible entry of
+       its requester, which can be a younger entry of the owner.
+     - ``load_80``, every test of the test list.
+   * - TR-4
+     - The same rule leaves the other sub-bank idle while the owner's entry
+       waits out a fill pass's reservations.
+     - minor
+     - As TR-3, so the bank never idles while anything is eligible.
+     - ``load_80`` bank utilization.
+   * - TR-5
+     - An entry in flight, held only by its own set hazard, would count as
+       pending and hold its requester's younger entries.
+     - minor
+     - An entry in flight is not pending (it already was not ready).
+     - Every test of the test list.
+   * - TR-6
+     - The fairness bound is 2N - 2, not 2N - 3: every requester ahead fills
+       in once and is then granted once.
+     - minor
+     - The plan and the assertion state 2N - 2 (16 and 12 issues).
+     - The assertion above.
+   * - TR-7
+     - The fill pass's yield depends on the owner's eligibility, which can
+       depend on a request arriving in that cycle, so the choice between a
+       pass and a request no longer rests on eligible flags alone.
+     - serious
+     - The yield selects between the pass's line and the picked request
+       line, and the picked line depends on the grant, which already depends
+       on the owner. The select therefore arrives before the data it
+       selects, and the tag RAM enable does not depend on it. A yield decided
+       a cycle ahead from flops was tried and lost the figure (44 to 57
+       cycles in the miss-heavy phase).
+     - ``make pnr PNR_UNITS=slice`` (see the README).
+   * - TR-8
+     - A steady pattern of partial writes in a fill pass's sub-bank, issued
+       at the cycles that a pass would need, can keep the pass from issuing
+       while the writes go on.
+     - serious
+     - Open. The rule proposed for it (TR-10, TR-11) was not built. The case
+       was not reproduced in a test.
+     - None yet.
+   * - TR-9
+     - After a power failure, a fill pass yielding to a read while the
+       walker ranks below passes and above requests gives no order.
+     - minor
+     - A pass never yields when the walker goes first (a guaranteed slot, a
+       power-fail flush or an aged walker).
+     - ``sr2_power_fail_under_writes``, ``stress_power_fail_maint``.
+   * - TR-10
+     - The proposed starving-pass rule counted only this bank's offers, and
+       the MSHR file offers the two banks in turn, so the count restarted
+       every other cycle and never fired.
+     - serious
+     - The rule was not built.
+     - None.
+   * - TR-11
+     - The same rule counted waits that no request causes (the walker taking
+       every freed write-back entry after a power failure, a walker chain on
+       the pass's set) and then held hits of the sub-bank for as long.
+     - serious
+     - The rule was not built.
+     - None.
+   * - TR-12
+     - A write that waits for the MSHR of its line, which holds reads, loses
+       every round to reads of the line that miss and allocate a new MSHR
+       after each fill pass. Reads of another port can do this today (a
+       core polling an uncached window), and letting a read pass a waiting
+       write of its own port would make one port enough.
+     - serious
+     - Reads still wait for older writes of their port to their line. The
+       two-port case is open.
+     - None yet.
+   * - TR-13
+     - Letting reads pass a waiting write of their line leaves the
+       interface's row for a write and a miss in flight contradicting the
+       new rule.
+     - minor
+     - The rule was not built.
+     - None.
+
+On the built design ``load_80`` (``make test-run-load_80.SEED.gate``, seeds 1
+to 8) gave worst hits of 29 to 35 cycles in the mixed phase, 26 to 38 in the
+miss-heavy phase and 22 to 24 with every access a hit on the array build, and
+31 to 40, 22 to 30 and 21 to 25 on the edge build.
