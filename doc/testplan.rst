@@ -301,6 +301,16 @@ Design-review tests
        the four fills must reach memory within 40 cycles of its AR (8 to 9
        on an idle cache), and each held fill within 40 cycles of its B (a
        target on the array build, the rule on the edge build).
+   * - ``uncached_write_under_polling``
+     - Partition 5 without ways and a 4 KiB window of it with event 9, and a
+       60-cycle memory. Port 1 keeps 4, then 8, reads of one line in flight,
+       each with an ARID of its own and sent again as soon as its data is
+       in, so every read misses. Four 16-byte writes to the line, with gaps,
+       come untagged through the window from port 0, tagged with partition 5
+       from port 0, or untagged from port 1 itself. Each write must get its
+       B within 2,000 cycles of being offered, its pulse must follow the
+       memory B of its line (no pulse for a tagged write), and the next poll
+       accepted after both must return the written bytes.
 
 Protocol model cases
 --------------------

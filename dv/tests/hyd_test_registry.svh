@@ -7,6 +7,7 @@
 `include "hyd_test_stress.svh"
 `include "hyd_test_rr.svh"
 `include "hyd_test_inject_fill.svh"
+`include "hyd_test_polling.svh"
 
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
@@ -32,6 +33,7 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_dr06_small_caps_paced small_caps_paced;
   hyd_test_tag_inject_single_bit tag_inject_single_bit;
   hyd_test_fills_behind_many_writebacks fills_behind_many_writebacks;
+  hyd_test_uncached_write_under_polling uncached_write_under_polling;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -124,6 +126,10 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "fills_behind_many_writebacks": begin
       fills_behind_many_writebacks = new(env);
       return fills_behind_many_writebacks;
+    end
+    "uncached_write_under_polling": begin
+      uncached_write_under_polling = new(env);
+      return uncached_write_under_polling;
     end
     default: return create_stress_test(name, env);
   endcase
