@@ -1006,7 +1006,10 @@ holding back its sub-bank, and neither was built.
      - serious
      - Reads still wait for older writes of their port to their line. The
        two-port case is open.
-     - None yet.
+     - ``uncached_write_under_polling`` (16-byte writes to an uncached line
+       that another port, or the writing port, polls with 4 or 8 reads in
+       flight) passes on both builds, the worst B after 137 cycles, so the
+       interleaving that starves the write was not reproduced.
    * - TR-13
      - Letting reads pass a waiting write of their line leaves the
        interface's row for a write and a miss in flight contradicting the

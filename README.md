@@ -34,15 +34,16 @@ reserved ways and pulse an event output when a completion can be read.
   per bank that takes every read waiting for an MSHR, and freed MSHRs reserved for
   the oldest waiter. Service is round robin at every stage: at issue (fill passes
   first, then each port's reads, each port's writes and the wait queue's head in
-  turn), in the slice's response queues, in the response return, which carries a
+  turn, a turn kept through array reservations while others fill in, and a fill
+  pass yielding one cycle to the turn's owner), in the slice's response queues, in the response return, which carries a
   whole line per cycle to each port, and on R, where same-ID chains take turns at
   line-piece boundaries.
 - Each bank's tag RAM and data array split into two sub-banks, with array
   reservations fixed at issue and kept per sub-bank.
 - 32 MSHRs per slice with secondary-miss merge, full-line writes allocated without a
   fill, partial writes merged in the MSHR, a 16-entry write-back buffer that misses
-  can copy from, and a memory port that holds a fill read behind the B of a write of
-  the same line.
+  can copy from, and a memory port that parks a fill read on the youngest write of
+  its line until that write's B, however many fills wait.
 - 16 partitions with way masks, stash ways, a dirty cap enforced per slice with
   write-through at the cap, a high watermark that starts background cleaning, and
   per-partition valid, dirty, stash, hit and miss counters.
@@ -171,7 +172,8 @@ not repeated after that change.
 ## Layout and gate level
 
 The reduced configuration (`HydReducedCfg`: the array geometry with 64 sets, 4
-ways, 8 MSHRs, 4 write-back entries and 16 reorder entries) still synthesizes to
+ways, 8 MSHRs, 4 write-back entries and 16 reorder entries; its ports and
+registers are given under Builds in `doc/interface.rst`) still synthesizes to
 about 1.8 million cells, because the request buffers, response queues and
 reorder entries keep their width at any set count. `make pnr` therefore lays it
 out unit by unit, each unit as its own top (`HYD_UNIT` in `syn/config.mk`) with
