@@ -756,8 +756,10 @@ ERR_INJECT.
        gone unnoticed behind the hit-wait figure.
      - minor
      - The testbench reports a figure beyond its target apart from
-       errors, and a known result line gives both counts and any
-       assertion failure.
+       errors. A run listed as known is waived only when its one failure
+       line counts no error and at least one target miss, with no assertion
+       failure and no time-out. Any other failure counts as failed, and a
+       known run that passes counts as passed.
      - every known run
    * - RC-3
      - The memory model failed every run in which a memory port held RREADY

@@ -95,43 +95,43 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 
 ## Release
 
-There is no release. Release 1.0 needs `make pnr` to pass on the RTL that
-results from the round-robin rebuild, and the slice, the port and the response
-return have not been laid out since. The array build also misses 400 MHz in the
-synthesis estimate after the rebuild (below). Every feature of the
-specification is built and tested at the top level (two rules only in part,
-listed under known issues), and no test shows data corruption or a hang.
+There is no release. Release 1.0 needs `make pnr` to pass, and the slice
+misses setup at the slow corner by 299 ps in its layout on the current RTL
+(see Layout and gate level). Every feature of the specification is built and
+tested at the top level (two rules only in part, listed under known issues), and
+no test shows data corruption or a hang.
 
 ## Measured results
 
 Each figure comes from the make target in the last column (for tests, the test's
-`MEASURE` lines), on the RTL of commit 67c04ba. The later commits change the
-unit benches' time limit, the test list's status of `rr2_fill_dirty_victim_hit`
-on the array build and of `dr06_small_caps_paced` on the edge build, and the
-documents. Rows marked b884b12 were measured on the RTL before the
-rebuild and not again.
+`MEASURE` lines). Test figures come from `.ci/run` in a clean clone of b3759bc,
+whose RTL is that of the current commit. Rows marked with another commit were
+measured on older RTL and not again.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
 | first R beat of a read hit on an idle slice, after the AR handshake | 10 cycles | 10 cycles on every port, slice and bank | `idle_hit_latency`, `make test` |
-| worst hit wait under 80% random load, mixed phase | at most 40 cycles | 33 cycles array, 32 edge | `load_80`, `make test` |
-| worst hit wait under 80% load, miss-heavy phase (150-cycle memory, all MSHRs busy) | at most 40 cycles | 30 cycles array, 30 edge | `load_80`, `make test` |
-| the same two worst hits counted from ARVALID instead of the handshake | | 33 and 51 cycles array, 32 and 87 edge | `load_80`, `make test` |
-| busiest bank's issue utilization under 80% load, mixed and miss-heavy phase | | 0.46 and 0.65 array, 0.67 and 0.58 edge | `load_80`, `make test` |
-| cycles a candidate of one sub-bank waited on the other, per bank | | 0 in both phases and builds | `load_80`, `make test` |
-| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load | at most 40 cycles | 30 mixed and 31 miss-heavy array | `dr06_small_caps_paced`, `make test` |
+| worst hit wait under 80% random load, mixed phase (20% fresh lines, memory 40 to 100 cycles) | at most 40 cycles | 31 cycles array, 40 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, miss-heavy phase (60% fresh lines, 150-cycle memory) | at most 40 cycles | 26 cycles array, 27 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, every access a hit | at most 40 cycles | 22 cycles array, 24 edge | `load_80`, `make test` |
+| the same worst hits over seeds 1 to 8, mixed, miss-heavy and all-hit phase | at most 40 cycles | 29 to 35, 26 to 38 and 22 to 24 array; 31 to 40, 22 to 30 and 21 to 25 edge | `load_80`, `make test-run-load_80.SEED.gate` |
+| worst hits of the mixed and miss-heavy phase counted from ARVALID instead of the handshake | | 31 and 66 cycles array, 40 and 107 edge | `load_80`, `make test` |
+| busiest bank's issue utilization, mixed, miss-heavy and all-hit phase | | 0.50, 0.66 and 0.42 array; 0.73, 0.54 and 0.61 edge | `load_80`, `make test` |
+| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load, mixed and miss-heavy phase | at most 40 cycles | 30 and 28 array; **96** and 24 edge (known) | `dr06_small_caps_paced`, `make test` |
 | hit of another ARID behind a returning miss with 16 same-ID hits queued | at most one line of the chain, 13 cycles | 13 cycles | `rr1_arid_fairness`, `make test` |
-| read hit behind four writes of its own port to one busy bank | one turn per busy requester, 17 cycles | 13 cycles | `rr4_read_passes_writes`, `make test` |
+| read hit behind four writes of its own port to one busy bank | one turn per busy requester, 17 cycles | 15 cycles | `rr4_read_passes_writes`, `make test` |
 | B of a stash-window write after WLAST, no other traffic | at most 12 cycles | 6 cycles | `window_ack_latency`, `make test` |
 | completion-queue reads that hit, 24 queues of 256 entries, 60% background load | at least 99.5% of 50,000 | 100% of 50,000 (b884b12); 100% of the test list's 5,000 on this RTL | `cq_hit_rate`, `make cq-hit-rate`; `cq_hit_rate_short`, `make test` |
 | FLUSH_ALL to last B, 2,048 dirty lines per slice, 60-cycle memory | at most 4,400 cycles | 4,169 spread over all sets, 4,169 packed into eight colors | `flush_target`, `dr14_flush_packed`, `make test` |
-| power-fail flush under continuing write misses | ends | 4,419 cycles | `sr2_power_fail_under_writes`, `make test` |
-| FLUSH_ALL at a dirty cap while every port writes to it, D dirty lines per slice | 4 x D + 1,000 array, 8 x D + 1,000 edge | 392 cycles array (D = 64), 2,955 edge (D = 512) | `dr07_flush_at_cap`, `make test` |
-| fill reads of each edge slice during FLUSH_ALL and CLEAN under reads from every port | reads go on | 1,084 to 1,113 per slice in each walk (7,325 to 7,577 cycles) | `edge_shared_port`, `edge_shared_port_clean`, `make test` |
-| read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,161 array, 2,504 edge | `hr2_mshr_reservation`, `make test` |
-| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 126 ps**, 1,753,343 cells, 357,419 flops | `make synth` |
-| edge build, same | 2.5 ns met | met with 58 ps to spare, 837,013 cells, 167,151 flops | `make synth` |
-| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.1% of 1,801 line points, 98.6% of 2,702 branches | `make coverage` |
+| power-fail flush under continuing write misses | ends | 4,417 cycles | `sr2_power_fail_under_writes`, `make test` |
+| FLUSH_ALL at a dirty cap while every port writes to it, D dirty lines per slice | 4 x D + 1,000 array, 8 x D + 1,000 edge | 381 cycles array (D = 64), 2,969 edge (D = 512) | `dr07_flush_at_cap`, `make test` |
+| fill reads of each edge slice during FLUSH_ALL and CLEAN under reads from every port | reads go on | 1,080 to 1,113 per slice in each walk (7,320 to 7,577 cycles) | `edge_shared_port`, `edge_shared_port_clean`, `make test` |
+| read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,151 array, 2,477 edge | `hr2_mshr_reservation`, `make test` |
+| fill read of another line while 5 to 10 fills of one slice wait for write-back B's of 600 to 700 cycles, after its AR | as with nothing waiting (8 cycles) | 11 cycles | `fills_behind_many_writebacks`, `make test` |
+| fill read that waited for a write-back's B, after that B | as soon as the B returns | at most 4 cycles | `fills_behind_many_writebacks`, `make test` |
+| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 126 ps** (67c04ba), 1,753,343 cells, 357,419 flops | `make synth` |
+| edge build, same | 2.5 ns met | met with 58 ps to spare (67c04ba), 837,013 cells, 167,151 flops | `make synth` |
+| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.2% of 1,819 line points, 98.8% of 2,706 branches (with the unit testbenches 98.8% of 3,076 and 98.4% of 4,614) | `make coverage` |
 | test plan cover points met | every one | 62 of 62 | `make coverage` |
 | mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
 
@@ -157,17 +157,15 @@ address of a tag RAM sub-bank, in the cycle of issue. The edge build's units:
 | top (1) | 18,801 | 5 | 0 | 836 ps |
 | all | 836,543 | 167,151 | 596 | -1,204 ps |
 
-`.ci/run` in a clean clone of 67c04ba gave: lint 4 passed; test on the array
-build 236 passed and 1 failed, `rr2_fill_dirty_victim_hit` (a hit waited 42
-cycles against its bound of 40); test on the edge build 127 passed; elab 3
-passed; formal 20 passed; coverage 364 passed and 2 failed, the same
-`rr2_fill_dirty_victim_hit` and `dr06_small_caps_paced` on the edge build
-(hit waits of 44 and 563 cycles in the coverage build's draw), with 99.1% of
-1,801 line points and 98.6% of 2,702 branches hit by the top-level tests of
-both builds and 62 of 62 cover points met; mutants 30 passed (25 killed, 4
-proved equivalent, 1 waived). In all 784 passed and 3 failed. The test list now
-names both failing runs as known (see Known issues). The full `.ci/run` was
-not repeated after that change.
+`.ci/run` in a clean clone of b3759bc gave: lint 4 passed; test on the array
+build 239 passed (unit testbenches included); test on the edge build 128
+passed; elab 3 passed; formal 20 passed; coverage 370 passed, with 99.2% of
+1,819 line points and 98.8% of 2,706 branches hit by the top-level tests of
+both builds and 62 of 62 cover points met; mutants 30 passed. In all 794
+passed and 0 failed, and the runs listed as known (`dr06_small_caps` on both
+builds and `dr06_small_caps_paced` on the edge build) failed on their target
+only. The later commits add `uncached_write_under_polling` (run alone on both
+builds, where it passes) and change documents only.
 
 ## Layout and gate level
 
@@ -220,33 +218,38 @@ flops and keep 40% on both sides, and `syn/hyd.sdc` lists them. The port's line
 requests and the slice's credits, read lines and acknowledges would qualify once
 they leave flops.
 
-The figures below come from `make pnr` with `PNR_CORES=3` on 7a4b4e0, run as
-`PNR_UNITS="port regs power_fail_sync"` and `PNR_UNITS="xbar rsp reset_sync"`
-side by side on a machine shared with other jobs. The slice and the memory port
-were laid out before, under the earlier split (the memory port on 0e2989b) or
-with 40% on every port (the slice on b884b12), and are being laid out again on
-their changed RTL. Their rows therefore describe neither the current RTL nor the
-current constraints. Slack is given in ps, and every net is routed.
+The figures below come from `make pnr` with `PNR_CORES=3`, on 7a4b4e0 for the
+port, crossbar, response return, registers and synchronizers (run as
+`PNR_UNITS="port regs power_fail_sync"` and `PNR_UNITS="xbar rsp reset_sync"`)
+and on ad6df21 for the slice and the memory port (`PNR_UNITS="slice mem"`),
+on a machine shared with other jobs. The RTL and constraints of every unit are
+those of the current commit. Slack is given in ps, and every net is routed.
 
 | unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | run time |
 |---|---|---|---|---|---|---|---|---|---|
 | port | 65,309 | 0 | +40 | +74 | +825 / +120 | +314 | +32 | +1,056 / +73 | 3.8 min |
 | xbar | 56,003 | 0 | +70 | +68 | +650 / +125 | +250 | +30 | +975 / +64 | 2.3 min |
 | rsp (response return) | 45,850 | 0 | +65 | +59 | +361 / +119 | +271 | +26 | +815 / +71 | 1.4 min |
-| slice, b884b12 | 632,374 | 0 | **-75** | +15 | +507 / +148 | +728 | +22 | +920 / +71 | 57.6 min |
-| mem, 0e2989b | 23,396 | 0 | +427 | +58 | +1,031 / +67 | +466 | +32 | +1,158 / +40 | 2.7 min |
+| slice | 695,504 | 0 | **-299** | +8 | +56 / +390 | +36 | +17 | +705 / +173 | 49.4 min |
+| mem | 23,727 | 0 | +140 | +52 | +1,052 / +69 | +297 | +30 | +1,171 / +42 | 0.5 min |
 | regs | 44,511 | 0 | +87 | +84 | +478 / +131 | +269 | +40 | +905 / +68 | 1.7 min |
 | reset_sync | 114 | 0 | +94 | +67 | not timed (its input is the asynchronous reset) | +178 | +19 | not timed | 0.2 min |
 | power_fail_sync | 115 | 0 | +319 | +68 | +1,247 / +38 | +403 | +19 | +1,247 / +42 | 0.2 min |
 
-Under the 40% rule the slice of b884b12 missed setup at WC by 75 ps (324
-failing endpoints, -6.7 ns in total). Every failing path started at the slice's
-request input and ended in a bank's state or tag RAM read register or in the
-issue stage's age matrix, all in the cycle in which a request arrives. The
-request input is now due at 1,075 ps, which leaves these paths 75 ps less than
-the 40% rule did. The rebuilt issue stage has no such matrix, but it also splits
-each bank's tag RAM into two sub-banks, and whether the slice meets its slow
-corner is known only once it is laid out again.
+`make pnr` fails on the slice: setup at WC misses by 299 ps, with 5,999
+failing endpoints and -285.9 ns in total. The slice's clock tree has a latency
+of 351 to 653 ps, against the 300 ps that the split budget allows for the
+driving unit's tree, so the 30 worst paths all end at the split outputs
+`fill_req_o` and `fill_req_valid_o`, which leave their flops about 620 ps into
+the cycle and are due at 475 ps. The inputs' earliest arrival of 50 ps is
+likewise far ahead of the capture flops' clocks, and the hold repair put
+chains of hold buffers into paths that the inputs share with paths between
+the slice's own flops. A path from a request buffer's valid flag to its info
+register, for example, misses by 26 ps through 45 such buffers. Hold is met
+at both corners, at WC with 8 ps, less than the 20 ps that the repair aims
+for. The budget needs each unit's own tree (or a top-level timing run), and
+the earliest input arrivals need the driving tree as well. The slice of
+b884b12 missed by 75 ps under the 40% rule on every port.
 
 `make gate` on b884b12 synthesizes the reduced top (1,779,047 cells, 401,429
 flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
@@ -262,33 +265,47 @@ killed for memory at over 10 GB before.
 
 Each of these is open.
 
-- The array build misses 400 MHz by 126 ps in the synthesis estimate (`make
-  synth`), on the path from a request buffer's valid flags through the issue
-  choice into the address of a tag RAM sub-bank. Before the round-robin
-  rebuild it met with 85 ps to spare. The edge build meets with 58 ps.
-- `make pnr` has not passed, and the port, the response return and the slice
-  have not been laid out since the rebuild. Under the 40% port budget the
-  previous slice missed setup at the slow corner by 75 ps, on paths from its
-  request input. The constraints now split the period between units where the
-  driving output leaves a flop. The reduced slice now places 96 data macros
-  instead of 32, because each sub-bank of 64 lines takes 24 of the small
-  macros. Every other unit meets both corners with every net routed and no DRC
-  violation.
-- `rr2_fill_dirty_victim_hit` is known on the array build: a read hit offered
-  about ten cycles before the fill of a 16-byte write miss into a set of dirty
-  ways waits 42 cycles against its bound of 40, in 4 of its 48 cases. The
-  stage that holds it has not been traced yet. Data and memory are right.
+- The array build missed 400 MHz by 126 ps in the synthesis estimate (`make
+  synth` on 67c04ba), on the path from a request buffer's valid flags through
+  the issue choice into the address of a tag RAM sub-bank. The edge build met
+  with 58 ps. `make synth` was not run after the turn rules at issue changed,
+  which put the owner's eligibility in front of the grant on that path.
+- `make pnr` fails on the slice, which misses setup at WC by 299 ps (5,999
+  failing endpoints). The split budget between units allows 300 ps for the
+  driving unit's clock tree and takes the earliest input arrival as 50 ps,
+  while the slice's own tree has 351 to 653 ps of latency. Its `fill_req_o`
+  outputs therefore leave too late, and hold repair at its inputs lengthened
+  paths between its own flops. Every other unit meets both corners with every
+  net routed and no DRC violation. The reduced slice places 96 data macros,
+  because each sub-bank of 64 lines takes 24 of the small macros.
 - With dirty caps of 0, 1 and 3 and unpaced narrow bursts that keep each port's
   R channel nearly always busy, hits wait one to a few hundred cycles (110
   array and 93 edge in `make test`, 218 in the coverage build's draw,
   `dr06_small_caps`, known). A narrow piece holds R for
-  up to 64 beats, and the bound assumes the paced full-width load
-  (`dr06_small_caps_paced` meets it in `make test`).
-- `dr06_small_caps_paced` is known on the edge build: it passes in `make
-  test`, but in the coverage build's step-by-step draw one hit waited 44
-  cycles and one 563 in the mixed phase, while write-throughs filled the
-  shared memory port. The wait has not been traced to its stage, so a
-  starvation under that load is not ruled out.
+  up to 64 beats, and the bound assumes the paced full-width load.
+- `dr06_small_caps_paced` misses the 40-cycle bound on the edge build (96
+  cycles in `make test`, known for that miss only). With caps 0, 1 and 3 every
+  write is written through, and the paced 80% load asks the one shared memory
+  port for about 2.4 times the lines it carries. A read then waits at issue
+  behind an older write of its own port to its line, which waits for a
+  write-back entry. Letting the read pass such a write was reviewed and not
+  built (TR-12 and TR-13 in `doc/design_review.rst`). The array build meets
+  the bound in this test.
+- A steady pattern of partial writes in a fill pass's sub-bank can keep the
+  pass from issuing while the writes go on (TR-8), and a write that waits for
+  the MSHR of its line can lose every round to reads of another port that
+  miss on the line again after each fill pass (TR-12). Both were found by
+  reasoning; neither was reproduced (`uncached_write_under_polling` passes),
+  and the rule proposed for TR-8 was not built because its review found it
+  wrong.
+- The edge build meets the 40-cycle hit bound under the paced load with
+  little margin: the worst hit over eight seeds of `load_80` waited 40 cycles
+  in the mixed phase (seed 1), because its banks issue in about 0.72 of their
+  cycles.
+- The Murphi pipeline model still has a single rotation at issue with fill
+  passes always first. The turn owner, the fill-in rotation and the fill
+  pass's yield are not modelled, and `make model` was not run after the
+  change.
 - Turns on R are taken by same-ID chains. An ARID whose reads have all drained
   and that reads again starts a new chain, which may take a slot ahead of a
   waiting chain, so the bound is one piece per other chain rather than per
