@@ -1772,10 +1772,12 @@ waited up to 705 cycles in the previous design and wait 93 to 110 cycles in
 ``make test`` runs on this one (218 in the coverage build's draw), so it stays
 a known failure.
 ``dr06_small_caps_paced`` runs the same small caps under the paced
-full-width load. It gates on the array build. On the edge build it passes in
-``make test``, but in the coverage build's draw one hit waited 44 cycles and
-one 563 in the mixed phase, while write-throughs filled the shared memory
-port, so it is known there until that wait is traced.
+full-width load. It gates on the array build. On the edge build every write
+at the caps is written through, and the paced load asks the one shared memory
+port for about 2.4 times the lines it carries. A read then waits at issue
+behind an older write of its own port to its line, which waits for a
+write-back entry, so hits wait up to 96 cycles in ``make test`` and the run is
+known there for its target.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its

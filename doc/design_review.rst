@@ -821,10 +821,8 @@ from a test.
        a hit to the same sub-bank in the next cycle),
        ``rr2_partial_write_at_cap`` (a 16-byte write hit at the cap, memory
        checked after ``flush_done_o``). Data and memory are right in both
-       on both builds. ``rr2_fill_dirty_victim_hit`` is known on the array
-       build, because a read hit offered about ten cycles before the fill of
-       a 16-byte write miss waits 42 cycles against its bound of 40, in 4 of
-       48 cases. The stage that holds it has not been traced yet.
+       on both builds. ``rr2_fill_dirty_victim_hit`` passes on both builds
+       since the turn rules at issue (see Review of turns at issue).
    * - RR-3
      - In the miss-heavy phase 0.4 first lookups, 0.11 repeated lookups,
        0.11 read fills, 0.11 fills of full-line write misses and 0.25
