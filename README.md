@@ -257,8 +257,7 @@ same `MEASURE` lines as in RTL simulation), and started from X the netlist leave
 reset with all 76 control outputs known in each of the 2,000 cycles checked.
 `make gate-units` proves the routed netlists of the units equal to their RTL at
 the reduced configuration. It passed for the six units laid out on 7a4b4e0 (the
-port in 62 s) and before that for the slice of b884b12 (in 449 s) and the memory
-port. The proof of the whole reduced top was not run again, because it was
+port in 62 s) and for the slice and the memory port laid out on ad6df21. The proof of the whole reduced top was not run again, because it was
 killed for memory at over 10 GB before.
 
 ## Known issues
@@ -327,9 +326,10 @@ Each of these is open.
   slices' events and the idle AND) and the top's reset tree are not laid out.
   The reset tree has a budget of 1,000 ps in the units' constraints, which no
   layout measures.
-- `make gate` and the equivalence proofs were not run on the rebuilt RTL. The
-  proof of the whole reduced top gave no answer before (killed for memory), so
-  equivalence was proved unit by unit only.
+- `make gate` (the reduced top's netlist in one test, from X, and the proof of
+  the whole top) was not run on the current RTL. The proof of the whole
+  reduced top gave no answer before (killed for memory), so equivalence was
+  proved unit by unit only, by `make gate-units` on every unit's layout.
 - Counter saturation is not reached at the top level: ERR_COUNT and the hit and
   miss counters are 32 bits wide and any write clears them, so `gaps_counter_exact`
   checks exact counts and only the register unit testbench reaches saturation. A
