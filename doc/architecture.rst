@@ -1795,15 +1795,18 @@ CAMs take the line from a copy of the S1 line register that drives nothing
 else, and the MSHR index is an OR of the
 hits because a line is in one MSHR at most. S0 is the issue choice followed
 by the tag RAM address, and the line of the chosen operation is an AND-OR of
-the one-hot choice rather than a read by slot number. Whether a request, a
-fill pass or a walker visit goes is decided from the eligible flags alone, and
-the round robin only chooses which request. The write flag of the chosen
+the one-hot choice rather than a read by slot number. Whether an operation
+issues at all is decided from the eligible flags alone. Whether it is the
+offered fill pass or a request also depends on the turn owner's eligibility,
+for the pass's yield, which the grant needs as well, so that select reaches
+the line multiplexer before the picked request line does. The write flag of the chosen
 request is an AND-OR of the one-hot choice as well.
 
 A request can issue in the cycle it reaches the slice, so the issue choice
 starts late, 40% of the period into the cycle. What it drives is kept short
-behind it. Fill passes and the walker's first claim are settled without the
-requests, and the line for the tag RAM is the fill line, the walker's line or
+behind it. The walker's first claim is settled without the requests, and a
+fill pass with them only through its yield. The line for the tag RAM is the
+fill line, the walker's line or
 the line of the picked request, the pick being taken before the final issue
 decision. The other fields of S0 (tag, age, partition, flags) and the write
 mask and data for S1 are AND-ORs of that same pick, the data of an arriving
