@@ -129,8 +129,8 @@ measured on older RTL and not again.
 | read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,151 array, 2,477 edge | `hr2_mshr_reservation`, `make test` |
 | fill read of another line while 5 to 10 fills of one slice wait for write-back B's of 600 to 700 cycles, after its AR | as with nothing waiting (8 cycles) | 11 cycles | `fills_behind_many_writebacks`, `make test` |
 | fill read that waited for a write-back's B, after that B | as soon as the B returns | at most 4 cycles | `fills_behind_many_writebacks`, `make test` |
-| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 126 ps** (67c04ba), 1,753,343 cells, 357,419 flops | `make synth` |
-| edge build, same | 2.5 ns met | met with 58 ps to spare (67c04ba), 837,013 cells, 167,151 flops | `make synth` |
+| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 42 ps**, 1,789,034 cells, 359,394 flops | `make synth` |
+| edge build, same | 2.5 ns met | met with 81 ps to spare, 846,298 cells, 167,318 flops | `make synth` |
 | RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.2% of 1,819 line points, 98.8% of 2,706 branches (with the unit testbenches 98.8% of 3,076 and 98.4% of 4,614) | `make coverage` |
 | test plan cover points met | every one | 62 of 62 | `make coverage` |
 | mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
@@ -139,23 +139,24 @@ The synthesis figures are the tool's estimate after buffering. `make synth` also
 writes `units.txt` for each build, with the cells (from a second run that keeps
 every module apart), flops, macros and worst slack of every unit, by ideal
 clocks before repair, which only ranks the units. The array build's worst path
-runs from a request buffer's valid flags through the issue choice into the
-address of a tag RAM sub-bank, in the cycle of issue. The edge build's units:
+in the estimate runs from a slice's write-back buffer reservation flags into
+its MSHR file's fill-pass line register, and the edge build's from the
+crossbar's held request into the same register. The edge build's units:
 
 | unit (instances) | cells | flops | macros | worst slack before repair |
 |---|---|---|---|---|
-| requester port (3) | 181,632 | 38,820 | 24 | -559 ps |
-| request crossbar (1) | 5,995 | 2,178 | 0 | 542 ps |
-| response return (1) | 3,271 | 1,620 | 0 | 1,208 ps |
-| slice bank (4) | 225,716 | 50,267 | 448 | -1,204 ps |
-| slice MSHR file (2) | 93,714 | 14,036 | 72 | -572 ps |
-| slice response queues (2) | 112,578 | 31,740 | 0 | 89 ps |
-| slice write-back buffer (2) | 16,179 | 4,113 | 52 | -114 ps |
-| rest of the slices (2) | 123,845 | 11,149 | 0 | -445 ps |
-| memory port (1) | 34,356 | 8,311 | 0 | 327 ps |
-| registers (1) | 20,456 | 4,912 | 0 | 70 ps |
-| top (1) | 18,801 | 5 | 0 | 836 ps |
-| all | 836,543 | 167,151 | 596 | -1,204 ps |
+| requester port (3) | 182,455 | 38,823 | 24 | -631 ps |
+| request crossbar (1) | 5,594 | 2,178 | 0 | 590 ps |
+| response return (1) | 3,266 | 1,620 | 0 | 1,195 ps |
+| slice bank (4) | 228,650 | 50,360 | 448 | -1,084 ps |
+| slice MSHR file (2) | 94,780 | 14,036 | 72 | -977 ps |
+| slice response queues (2) | 111,584 | 31,740 | 0 | 53 ps |
+| slice write-back buffer (2) | 14,843 | 4,114 | 52 | -56 ps |
+| rest of the slices (2) | 127,676 | 11,149 | 0 | -846 ps |
+| memory port (1) | 38,808 | 8,381 | 0 | 143 ps |
+| registers (1) | 20,341 | 4,912 | 0 | -67 ps |
+| top (1) | 22,057 | 5 | 0 | 790 ps |
+| all | 850,054 | 167,318 | 596 | -1,084 ps |
 
 `.ci/run` in a clean clone of b3759bc gave: lint 4 passed; test on the array
 build 239 passed (unit testbenches included); test on the edge build 128
@@ -264,11 +265,9 @@ killed for memory at over 10 GB before.
 
 Each of these is open.
 
-- The array build missed 400 MHz by 126 ps in the synthesis estimate (`make
-  synth` on 67c04ba), on the path from a request buffer's valid flags through
-  the issue choice into the address of a tag RAM sub-bank. The edge build met
-  with 58 ps. `make synth` was not run after the turn rules at issue changed,
-  which put the owner's eligibility in front of the grant on that path.
+- The array build misses 400 MHz by 42 ps in the synthesis estimate (`make
+  synth`), on a path from a slice's write-back buffer reservation flags into
+  its MSHR file's fill-pass line register. The edge build meets with 81 ps.
 - `make pnr` fails on the slice, which misses setup at WC by 299 ps (5,999
   failing endpoints). The split budget between units allows 300 ps for the
   driving unit's clock tree and takes the earliest input arrival as 50 ps,
