@@ -105,7 +105,8 @@ no test shows data corruption or a hang.
 
 Each figure comes from the make target in the last column (for tests, the test's
 `MEASURE` lines). Test figures come from `.ci/run` in a clean clone of b3759bc,
-whose RTL is that of the current commit. Rows marked with another commit were
+whose RTL is that of the current commit, and coverage from the same run on
+7d78275. Rows marked with another commit were
 measured on older RTL and not again.
 
 | figure | target | measured | test and target |
@@ -131,7 +132,7 @@ measured on older RTL and not again.
 | fill read that waited for a write-back's B, after that B | as soon as the B returns | at most 4 cycles | `fills_behind_many_writebacks`, `make test` |
 | array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 42 ps**, 1,789,034 cells, 359,394 flops | `make synth` |
 | edge build, same | 2.5 ns met | met with 81 ps to spare, 846,298 cells, 167,318 flops | `make synth` |
-| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.2% of 1,819 line points, 98.8% of 2,706 branches (with the unit testbenches 98.8% of 3,076 and 98.4% of 4,614) | `make coverage` |
+| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.2% of 1,819 line points, 98.9% of 2,706 branches (with the unit testbenches 98.8% of 3,076 and 98.5% of 4,614) | `make coverage` |
 | test plan cover points met | every one | 62 of 62 | `make coverage` |
 | mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
 
@@ -158,15 +159,14 @@ crossbar's held request into the same register. The edge build's units:
 | top (1) | 22,057 | 5 | 0 | 790 ps |
 | all | 850,054 | 167,318 | 596 | -1,084 ps |
 
-`.ci/run` in a clean clone of b3759bc gave: lint 4 passed; test on the array
-build 239 passed (unit testbenches included); test on the edge build 128
-passed; elab 3 passed; formal 20 passed; coverage 370 passed, with 99.2% of
-1,819 line points and 98.8% of 2,706 branches hit by the top-level tests of
-both builds and 62 of 62 cover points met; mutants 30 passed. In all 794
+`.ci/run` in a clean clone of 7d78275 gave: lint 4 passed; test on the array
+build 240 passed (unit testbenches included); test on the edge build 129
+passed; elab 3 passed; formal 20 passed; coverage 372 passed, with 99.2% of
+1,819 line points and 98.9% of 2,706 branches hit by the top-level tests of
+both builds and 62 of 62 cover points met; mutants 30 passed. In all 798
 passed and 0 failed, and the runs listed as known (`dr06_small_caps` on both
 builds and `dr06_small_caps_paced` on the edge build) failed on their target
-only. The later commits add `uncached_write_under_polling` (run alone on both
-builds, where it passes) and change documents only.
+only. The later commits change documents only.
 
 ## Layout and gate level
 
