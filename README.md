@@ -104,9 +104,9 @@ no test shows data corruption or a hang.
 ## Measured results
 
 Each figure comes from the make target in the last column (for tests, the test's
-`MEASURE` lines). Test figures come from `.ci/run` in a clean clone of b3759bc,
-whose RTL is that of the current commit, and coverage from the same run on
-7d78275. Rows marked with another commit were
+`MEASURE` lines). Test figures come from `.ci/run` in a clean clone of b3759bc
+and coverage from `.ci/run` in a clean clone of 7d78275, both with the RTL of
+the current commit. Rows marked with another commit were
 measured on older RTL and not again.
 
 | figure | target | measured | test and target |
