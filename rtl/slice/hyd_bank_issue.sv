@@ -918,8 +918,6 @@ module hyd_bank_issue
   assign idle_o = entry_idle && !queue_busy && !hazard_q[1].valid && !hazard_q[2].valid &&
       !hazard_q[3].valid && !hazard_q[4].valid;
 
-
-
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
