@@ -166,7 +166,8 @@ passed; elab 3 passed; formal 20 passed; coverage 372 passed, with 99.2% of
 both builds and 62 of 62 cover points met; mutants 30 passed. In all 798
 passed and 0 failed, and the runs listed as known (`dr06_small_caps` on both
 builds and `dr06_small_caps_paced` on the edge build) failed on their target
-only. The later commits change documents only.
+only. The later commits change documents and remove two blank lines from the
+issue stage.
 
 ## Layout and gate level
 
