@@ -553,31 +553,49 @@ the requests go. The requests form requesters of their own: the read entries
 of each port, the write entries of each port and the head of the wait queue,
 nine requesters in a bank of the array build and seven in the edge build.
 
-The requesters take turns. An entry is pending when every hold rule below
-allows it except the two short ones, the array reservations of its sub-bank
-and its set's hazard, and eligible when neither of those holds it either.
-The turn pointer names a requester, and the owner is the first requester
-from the pointer on that has a pending entry. The owner's oldest pending
-entry is its turn entry. When the turn entry is eligible, it issues and the
-pointer moves past the owner. When a short hold keeps it back, the pointer
-stays on the owner, and the cycle goes to the first requester with an
-eligible entry from a second pointer, the fill-in pointer, which then moves
-past that requester. A fill-in issues the oldest eligible entry of its
-requester, which can be a younger entry of the owner itself. So the bank
-never idles while anything is eligible, and a requester that stays eligible
-is passed at most once by each other owner and once by each other fill-in,
-2N - 2 issues for N requesters (16 in the array build, 12 in the edge
-build).
+Reads go ahead of writes. The read requesters and the queue head take turns,
+and a write requester joins the turns only while it is pressed. An entry is
+pending when every hold rule below allows it except the two short ones, the
+array reservations of its sub-bank and its set's hazard, and eligible when
+neither of those holds it either. The turn pointer names a requester, and the
+owner is the first requester from the pointer on that takes part in the turns
+and has a pending entry. The owner's oldest pending entry is its turn entry.
+When the turn entry is eligible, it issues and the pointer moves past the
+owner. When a short hold keeps it back, or no requester that takes part has a
+pending entry, the cycle goes to the first requester with an eligible entry
+from a second pointer, the fill-in pointer, which then moves past that
+requester. Every requester fills in, writes included, and a fill-in issues the
+oldest eligible entry of its requester, which can be a younger entry of the
+owner itself. So the bank never idles while anything is eligible, and a
+requester that takes part in the turns and stays eligible is passed at most
+once by each other owner and once by each other fill-in, 2N - 2 issues for N
+requesters (16 in the array build, 12 in the edge build).
+
+A write requester is pressed when it has had a pending entry for 32 cycles
+without being granted, or when a read entry of its port waits for one of its
+writes to the same line. Both are registered, so a write joins the turns a
+cycle after either holds, and the wait count starts again when the requester
+is granted. We put reads first because only the hits have a bound under load.
+With every requester in the turns, a hit in a busy bank of the array build
+waited for its own port's older read and then for each of the eight other
+requesters, with fill passes between them, 34 cycles at issue. Writes still
+take every cycle that no read wants, and the bank's load leaves plenty of
+those below saturation. A write that a read of its own port waits for is
+pressed at once, so the read waits for about one turn of the writes.
 
 We keep the turn through short holds because a fill pass reserves its
 sub-bank's tag RAM at S2 and data array at S3. When the owner's turn came in
 the cycle of a pass, the pass went first, its reservations then held the
 owner for two cycles, and the rotation moved on, so the owner waited for
 another whole rotation, sometimes several in a row. For the same reason a
-fill pass yields to an owner whose turn entry is eligible, at most one cycle
-in a row, and never in a cycle where the walker goes first. The yield is not
-given to a turn entry that may take a write-back entry, because the two
-would race for it.
+fill pass yields to an owner whose turn entry is eligible. A bank yields at
+most once between two fill passes that it issues, and never in a cycle where
+the walker goes first. The yield is not given to a turn entry that may take a
+write-back entry, because the two would race for it. Yielding at most one
+cycle in a row was not enough: while both banks of a slice have a pass, the
+MSHR file offers each bank one only every other cycle, so every offer could
+be yielded for as long as the owner stayed eligible, and passes waited for
+hundreds of cycles with hits merged into their MSHRs.
 
 A request can issue in the cycle it reaches the bank, which the 10-cycle hit
 needs, and it counts as the youngest of its requester. An arriving read can
@@ -618,7 +636,7 @@ and others may go, when:
 - it is a write while a FLUSH_ALL holds writes.
 
 Fill passes and the walker never wait for a request-buffer entry to leave,
-and a fill pass yields at most one cycle in a row. This breaks the deadlock
+and a bank yields at most once between two fill passes that it issues. This breaks the deadlock
 where a write waits for an MSHR whose own fill pass waits behind that write.
 
 Each operation uses the bank's RAMs in fixed stages, so its array cycles
@@ -943,7 +961,13 @@ write-back copy, or at once when it needs no fill. A full-line write that
 merges into an MSHR with a fill outstanding does not complete it, so a late R
 beat can never land in a reused MSHR. The MSHR file offers complete MSHRs to
 their bank by round robin, to one bank per cycle and in turns when both have
-one, preferring a free sub-bank (see Banks and issue). The line is read from the line buffers as the pass issues, so it reaches
+one, preferring a free sub-bank (see Banks and issue). An MSHR with merged
+reads goes ahead of those without, because its reads wait for the pass, and
+a read that merges into the MSHR of a full-line write counts as a hit. After
+three offers in a row to MSHRs with reads, the bank's next offer follows the
+round robin alone, so the full-line writes still get their passes. An MSHR
+that has waited 16 offers joins those with reads at the front, where index
+order decides. The line is read from the line buffers as the pass issues, so it reaches
 S1 with the pass.
 
 In S1 the pass decides the install. Ordinary lines may use the owner's way
@@ -1691,9 +1715,12 @@ stage where a hit can queue serves its requesters in turn, so a hit waits at
 each for about one turn of the requesters that are busy there and never for
 all older work:
 
-* at issue, behind fill passes and at most 2N - 2 issues of other
-  requesters (about 21 cycles in the miss-heavy phase of the array build),
-  plus one turn for each older read of its own port in the bank,
+* at issue, behind the turns of the other read requesters and the queue
+  head (four in the array build, three in the edge build), of pressed write
+  requesters and of its own port's older reads in the bank, and behind fill
+  passes, each of which also holds its sub-bank for two cycles. A bank
+  yields to its owner at most once between two passes, so while passes queue
+  they take about every other slot of the bank,
 * in the slice's read queues and the response return, each less than half
   busy, one or two cycles,
 * on R, one line piece of each other ARID with a line ready, which the paced

@@ -611,63 +611,83 @@ module hyd_bank_issue
     turn_ready[HeadRequester] = eligible[HeadSlot];
   end
 
-  // Turns: the owner is the first requester from the turn pointer with a
-  // pending entry, and it is granted once that entry is eligible. While a
-  // short hold keeps it back, the pointer stays on it and the cycle goes to
-  // the requesters with an eligible entry in a rotation of its own, from the
+  // Turns: the read requesters and the queue head take part, and a write
+  // requester while it is pressed. The owner is the first requester from the
+  // turn pointer that takes part and has a pending entry, and it is granted
+  // once that entry is eligible. While a short hold keeps it back, or nothing
+  // that takes part is pending, the pointer stays and the cycle goes to the
+  // requesters with an eligible entry in a rotation of their own, from the
   // fill-in pointer. Otherwise a fill pass's reservations that land on the
   // owner's turn would send it to the back of the rotation every time.
+  localparam int unsigned WriteWaitLimit = 32;
+  localparam int unsigned WriteWaitWidth = $clog2(WriteWaitLimit + 1);
+
   logic [NumRequesters-1:0] turn_q;
   logic [NumRequesters-1:0] fill_in_q;
   logic [NumRequesters-1:0] turn_next;
-  logic [NumRequesters-1:0] pending_upper;
-  logic [NumRequesters-1:0] ready_upper;
+  logic [NumRequesters-1:0] in_turns;
+  logic [NumPorts-1:0][WriteWaitWidth-1:0] write_wait_q;
+  logic [NumPorts-1:0] read_behind_write_q;
+  logic [NumPorts-1:0] pressed;
 
-  assign pending_upper = requester_pending & turn_q;
-  assign ready_upper   = requester_ready & fill_in_q;
+  // First requester of a mask from a pointer on, wrapping around, one-hot
+  function automatic logic [NumRequesters-1:0] first_from(logic [NumRequesters-1:0] request,
+                                                          logic [NumRequesters-1:0] from);
+    logic [NumRequesters-1:0] first;
+    logic [NumRequesters-1:0] upper;
+    first = '0;
+    upper = request & from;
+    for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
+      if (upper != '0 ? upper[requester] : request[requester]) begin
+        first = '0;
+        first[requester] = 1'b1;
+      end
+    end
+    return first;
+  endfunction
 
+  // Pressed writes: pending for the wait limit without a grant, or holding
+  // back a read of their port to the same line
   always_comb begin
-    owner = '0;
-    for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
-      if (requester_pending[requester]) begin
-        owner = '0;
-        owner[requester] = 1'b1;
-      end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      pressed[port] = (write_wait_q[port] == WriteWaitWidth'(WriteWaitLimit)) ||
+          read_behind_write_q[port];
     end
-    if (pending_upper != '0) begin
-      for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
-        if (pending_upper[requester]) begin
-          owner = '0;
-          owner[requester] = 1'b1;
+    in_turns = '1;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      in_turns[NumPorts+port] = pressed[port];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_wait_q <= '0;
+      read_behind_write_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (!requester_pending[NumPorts+port] || (issue_request && grant[NumPorts+port])) begin
+          write_wait_q[port] <= '0;
+        end else if (write_wait_q[port] != WriteWaitWidth'(WriteWaitLimit)) begin
+          write_wait_q[port] <= write_wait_q[port] + 1'b1;
         end
-      end
-    end
-    fill_in_grant = '0;
-    for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
-      if (requester_ready[requester]) begin
-        fill_in_grant = '0;
-        fill_in_grant[requester] = 1'b1;
-      end
-    end
-    if (ready_upper != '0) begin
-      for (int requester = NumRequesters - 1; requester >= 0; requester--) begin
-        if (ready_upper[requester]) begin
-          fill_in_grant = '0;
-          fill_in_grant[requester] = 1'b1;
-        end
+        read_behind_write_q[port] <=
+            (entry_valid[port*Depth+:Depth] & entry_blocked[port*Depth+:Depth]) != '0;
       end
     end
   end
 
+  assign owner = first_from(requester_pending & in_turns, turn_q);
+  assign fill_in_grant = first_from(requester_ready, fill_in_q);
   assign owner_ready = (owner & turn_ready) != '0;
   assign grant = owner_ready ? owner : fill_in_grant;
 
-  // A fill pass yields to an owner whose turn entry is eligible, once in a
-  // row, so the pass's reservations can't push the owner off its turn again
-  // and again. An entry that may take a write-back entry gets no yield,
-  // because the two would race for it. The yield selects between the pass's
-  // line and the picked line, which comes later, so the path to the tag RAM
-  // address gains no gate.
+  // A fill pass yields to an owner whose turn entry is eligible, at most once
+  // between two passes of the bank. Yielding once in a row was not enough,
+  // because with both banks busy the MSHR file offers a bank a pass only
+  // every other cycle. An entry that may take a write-back entry gets no
+  // yield, because the two would race for it. The yield selects between the
+  // pass's line and the picked line, which comes later, so the path to the
+  // tag RAM address gains no gate.
   always_comb begin
     owner_light = owner[HeadRequester] && eligible[HeadSlot];
     for (int unsigned i = 0; i < NumEntries; i++) begin
@@ -715,7 +735,7 @@ module hyd_bank_issue
   always_comb begin
     walk_issue_o = walk_eligible &&
         (walk_slot_i || (!fill_eligible && (walk_urgent_i || walk_aged || !request_ready)));
-    fill_yield = fill_eligible && owner_ready && owner_light && !fill_yielded_q && !walk_first;
+    fill_yield = fill_eligible && owner_light && !fill_yielded_q && !walk_first;
     fill_issue_o = fill_eligible && !(walk_slot_i && walk_eligible) && !fill_yield;
     issue_request = request_ready && (!fill_eligible || fill_yield) && !walk_first;
     pick = issue_request ? pick_any : '0;
@@ -856,7 +876,11 @@ module hyd_bank_issue
       walk_wait_q <= '0;
       fill_yielded_q <= 1'b0;
     end else begin
-      fill_yielded_q <= fill_yield;
+      if (fill_issue_o) begin
+        fill_yielded_q <= 1'b0;
+      end else if (fill_yield) begin
+        fill_yielded_q <= 1'b1;
+      end
       hazard_q[1] <= issue_hazard;
       for (int unsigned stage = 2; stage <= PipeStages; stage++) begin
         hazard_q[stage] <= hazard_q[stage-1];
@@ -948,8 +972,9 @@ module hyd_bank_issue
     end
   end
 
-  // Turns: a requester that stays ready is passed at most once by each other
-  // owner and once by each other requester filling in
+  // Turns: a requester that takes part in the turns and stays ready is passed
+  // at most once by each other owner and once by each other requester filling
+  // in. A write requester is counted only while it is pressed.
   localparam int unsigned PassLimit = 2 * NumRequesters - 2;
   localparam int unsigned PassWidth = $clog2(PassLimit + 1);
   logic [NumRequesters-1:0][PassWidth-1:0] passed_q;
@@ -959,7 +984,8 @@ module hyd_bank_issue
       passed_q <= '0;
     end else begin
       for (int unsigned requester = 0; requester < NumRequesters; requester++) begin
-        if (!requester_ready[requester] || (issue_request && grant[requester])) begin
+        if (!requester_ready[requester] || !in_turns[requester] ||
+            (issue_request && grant[requester])) begin
           passed_q[requester] <= '0;
         end else if (issue_request) begin
           passed_q[requester] <= passed_q[requester] + 1'b1;

@@ -256,6 +256,42 @@ module hyd_mshr_file
     end
   end
 
+  // MSHRs with merged reads are offered first, because the reads wait for the
+  // pass. After ReadStreak such offers in a row a bank's offers follow the
+  // rotation alone until one goes to an MSHR without reads, so passes of
+  // full-line writes are not held back for good.
+  localparam int unsigned ReadStreak = 3;
+  localparam int unsigned StreakWidth = $clog2(ReadStreak + 1);
+
+  logic [NumMshrs-1:0] has_reads;
+  logic [BanksPerSlice-1:0][NumMshrs-1:0] pass_urgent;
+  logic [BanksPerSlice-1:0][StreakWidth-1:0] read_streak_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshrs; i++) begin
+      has_reads[i] = slot_valid_q[i] != '0;
+    end
+    for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+      pass_urgent[bank] = (read_streak_q[bank] != StreakWidth'(ReadStreak)) ? has_reads : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_streak_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
+        if (pass_take[bank]) begin
+          if (!has_reads[pass_grant_idx[bank]]) begin
+            read_streak_q[bank] <= '0;
+          end else if (read_streak_q[bank] != StreakWidth'(ReadStreak)) begin
+            read_streak_q[bank] <= read_streak_q[bank] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_pass_arb
     hyd_rr_arb #(
         .N(NumMshrs),
@@ -264,7 +300,7 @@ module hyd_mshr_file
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .req_i(pass_req[bank]),
-        .urgent_i('0),
+        .urgent_i(pass_urgent[bank]),
         .advance_i(pass_take[bank]),
         .grant_o(),
         .grant_idx_o(pass_grant_idx[bank]),
