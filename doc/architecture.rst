@@ -571,17 +571,24 @@ requester that takes part in the turns and stays eligible is passed at most
 once by each other owner and once by each other fill-in, 2N - 2 issues for N
 requesters (16 in the array build, 12 in the edge build).
 
-A write requester is pressed when it has had a pending entry for 32 cycles
-without being granted, or when a read entry of its port waits for one of its
-writes to the same line. Both are registered, so a write joins the turns a
-cycle after either holds, and the wait count starts again when the requester
-is granted. We put reads first because only the hits have a bound under load.
-With every requester in the turns, a hit in a busy bank of the array build
-waited for its own port's older read and then for each of the eight other
-requesters, with fill passes between them, 34 cycles at issue. Writes still
-take every cycle that no read wants, and the bank's load leaves plenty of
-those below saturation. A write that a read of its own port waits for is
-pressed at once, so the read waits for about one turn of the writes.
+A write requester is pressed while its turn entry has waited 32 cycles, while
+a read entry of its port waits for one of its writes to the same line, and
+while one of its writes holds the bank's reserved MSHR. The wait counts the
+cycles in which the requester has a pending entry, and it starts again only
+when the turn entry issues or the requester has no entry left, so fill-ins of
+younger writes of the port can't keep an older one out of the turns. All three
+are registered, so a write joins the turns a cycle after one of them holds.
+
+We put reads first because only the hits have a bound under load. With every
+requester in the turns, a hit in a busy bank of the array build waited for its
+own port's older read and then for each of the eight other requesters, with
+fill passes between them. Writes still take every cycle that no read wants,
+and the bank's load leaves plenty of those below saturation. A read that waits
+for a write of its own port presses that port's writes at once, and it then
+waits for one turn of the writes for each older pending write of its port in
+the bank, up to four. A write holding the reserved MSHR is pressed at once so
+that the MSHR does not sit idle behind the reads while queued reads could use
+it.
 
 We keep the turn through short holds because a fill pass reserves its
 sub-bank's tag RAM at S2 and data array at S3. When the owner's turn came in
@@ -961,13 +968,24 @@ write-back copy, or at once when it needs no fill. A full-line write that
 merges into an MSHR with a fill outstanding does not complete it, so a late R
 beat can never land in a reused MSHR. The MSHR file offers complete MSHRs to
 their bank by round robin, to one bank per cycle and in turns when both have
-one, preferring a free sub-bank (see Banks and issue). An MSHR with merged
-reads goes ahead of those without, because its reads wait for the pass, and
-a read that merges into the MSHR of a full-line write counts as a hit. After
-three offers in a row to MSHRs with reads, the bank's next offer follows the
-round robin alone, so the full-line writes still get their passes. An MSHR
-that has waited 16 offers joins those with reads at the front, where index
-order decides. The line is read from the line buffers as the pass issues, so it reaches
+one. The offer order is settled in three steps:
+
+#. The offer is taken among the complete MSHRs of the sub-bank that the
+   bank's last two passes leave free, or among all of the bank's complete
+   MSHRs when that sub-bank has none (see Banks and issue).
+#. Among those, MSHRs with merged reads and MSHRs that have been candidates
+   of step 1 for 16 cycles in a row go first, in round-robin order, because
+   the reads wait for the pass. A read that merges into the MSHR of a
+   full-line write counts as a hit.
+#. After three offers in a row to MSHRs with reads, the bank's offers leave
+   the reads out of step 2 until one goes to an MSHR without reads, so the
+   full-line writes still get their passes.
+
+The round robin of steps 2 and 3 is one rotation, which every offer moves
+past the MSHR offered. Offers that the bank turns down or yields count like
+the others, for the three in a row and for the rotation.
+
+The line is read from the line buffers as the pass issues, so it reaches
 S1 with the pass.
 
 In S1 the pass decides the install. Ordinary lines may use the owner's way
@@ -1715,12 +1733,16 @@ stage where a hit can queue serves its requesters in turn, so a hit waits at
 each for about one turn of the requesters that are busy there and never for
 all older work:
 
-* at issue, behind the turns of the other read requesters and the queue
-  head (four in the array build, three in the edge build), of pressed write
-  requesters and of its own port's older reads in the bank, and behind fill
-  passes, each of which also holds its sub-bank for two cycles. A bank
-  yields to its owner at most once between two passes, so while passes queue
-  they take about every other slot of the bank,
+* at issue, for the turns ahead of it: those of the other read requesters
+  and the queue head (four in the array build, three in the edge build), of
+  pressed write requesters and of its own port's older reads in the bank.
+  While passes queue in both banks, a bank's slots run pass, request, pass,
+  request, with the passes alternating between the sub-banks, so a turn
+  takes 2 to 4 cycles. That is 8 to 16 cycles with no older read of its port
+  and no pressed write, and 12 to 24 with one of each,
+* for the pass of its MSHR when it merges into a complete one, about 4
+  cycles for each MSHR with reads ahead of it in the bank's rotation and 5
+  from the pass to the return,
 * in the slice's read queues and the response return, each less than half
   busy, one or two cycles,
 * on R, one line piece of each other ARID with a line ready, which the paced

@@ -19,7 +19,7 @@ FORMAL_SRC_turn := rtl/port/hyd_port_turn.sv
 FORMAL_TASKS_turn := four eight
 
 FORMAL_SRC_rr-arb := rtl/common/hyd_rr_arb.sv
-FORMAL_TASKS_rr-arb := four five
+FORMAL_TASKS_rr-arb := four five turn
 
 # The formal target may already have been read, so the added checks are named here too
 formal: $(foreach p,$(FORMAL_ADDED),formal-$(p)-proof formal-$(p)-sim)

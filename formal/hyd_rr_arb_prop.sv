@@ -1,7 +1,8 @@
 // Grant rules and rotation order of the round-robin arbiter
 module hyd_rr_arb_prop #(
     parameter int unsigned N = 4,
-    parameter int unsigned AgeLimit = 3
+    parameter int unsigned AgeLimit = 3,
+    parameter bit UrgentInTurn = 1'b0
 ) (
     input logic         clk_i,
     input logic         rst_ni,
@@ -18,8 +19,9 @@ module hyd_rr_arb_prop #(
   logic grant_valid;
 
   hyd_rr_arb #(
-      .N       (N),
-      .AgeLimit(AgeLimit)
+      .N           (N),
+      .AgeLimit    (AgeLimit),
+      .UrgentInTurn(UrgentInTurn)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -55,13 +57,30 @@ module hyd_rr_arb_prop #(
     end
   end
 
-  // Lowest urgent requester
+  // Rotation start, one past the last consumed grant
+  logic [N-1:0] start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '1;
+    end else if (advance_i && grant_valid) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        start_q[i] <= (i > grant_idx);
+      end
+    end
+  end
+
+  // Urgent requester due: the lowest, or the first from the rotation start
+  // when urgent requesters take turns
   logic [N-1:0] first_urgent;
+  logic [N-1:0] urgent_upper;
+
+  assign urgent_upper = UrgentInTurn ? (urgent & start_q) : '0;
 
   always_comb begin
     first_urgent = '0;
     for (int i = N - 1; i >= 0; i--) begin
-      if (urgent[i]) begin
+      if (urgent_upper != '0 ? urgent_upper[i] : urgent[i]) begin
         first_urgent = '0;
         first_urgent[i] = 1'b1;
       end
@@ -146,7 +165,7 @@ module hyd_rr_arb_prop #(
   assert property (index_ok)
   else $error("grant index %0d does not match grant %b", grant_idx, grant);
   assert property (urgent_ok)
-  else $error("grant %b, lowest urgent requester %b", grant, first_urgent);
+  else $error("grant %b, urgent requester due %b", grant, first_urgent);
   assert property (rotation_ok)
   else $error("grant %b passes a requester twice", grant);
 `endif

@@ -1,4 +1,5 @@
-// Random requests through the arbiter properties at four and five requesters
+// Random requests through the arbiter properties at four and five requesters, and at
+// five with urgent requesters in rotation order
 module hyd_rr_arb_tb;
 
   localparam int unsigned NumPhases = 40;
@@ -28,6 +29,19 @@ module hyd_rr_arb_tb;
       .N       (5),
       .AgeLimit(16)
   ) u_five (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .req_i    (req_five),
+      .urgent_i (urgent_five),
+      .advance_i(advance_five)
+  );
+
+  // Urgent requesters in rotation order, on the five-requester stimulus
+  hyd_rr_arb_prop #(
+      .N           (5),
+      .AgeLimit    (4),
+      .UrgentInTurn(1'b1)
+  ) u_turn (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .req_i    (req_five),

@@ -2,11 +2,13 @@
 //
 // The rotation starts one past the last consumed grant. Urgent requesters, and
 // any requester that has waited AgeLimit cycles, go ahead of the rotation in
-// index order. The grant is combinational from the requests, and the rotation
-// and the ages move only when advance_i says the grant was used.
+// index order, or in rotation order with UrgentInTurn. The grant is
+// combinational from the requests, and the rotation and the ages move only
+// when advance_i says the grant was used.
 module hyd_rr_arb #(
     parameter int unsigned N = 4,
-    parameter int unsigned AgeLimit = 16
+    parameter int unsigned AgeLimit = 16,
+    parameter bit UrgentInTurn = 1'b0
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -40,11 +42,24 @@ module hyd_rr_arb #(
   assign urgent_req = req_i & (urgent_i | aged);
   assign upper_req  = req_i & priority_q;
 
+  // Urgent requesters from the rotation start, when they take turns
+  logic [N-1:0] urgent_upper;
+
+  assign urgent_upper = UrgentInTurn ? (urgent_req & priority_q) : '0;
+
   // Pick one: urgent first, then the rotation, then wrap around
   always_comb begin
     grant = '0;
     grant_idx = '0;
-    if (|urgent_req) begin
+    if (|urgent_upper) begin
+      for (int i = N - 1; i >= 0; i--) begin
+        if (urgent_upper[i]) begin
+          grant = '0;
+          grant[i] = 1'b1;
+          grant_idx = IdxWidth'(i);
+        end
+      end
+    end else if (|urgent_req) begin
       for (int i = N - 1; i >= 0; i--) begin
         if (urgent_req[i]) begin
           grant = '0;

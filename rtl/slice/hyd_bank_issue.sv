@@ -646,12 +646,29 @@ module hyd_bank_issue
     return first;
   endfunction
 
-  // Pressed writes: pending for the wait limit without a grant, or holding
-  // back a read of their port to the same line
+  // Pressed writes: the turn entry pending for the wait limit, a read of the
+  // port waiting on one of the writes, a write holding the bank's reserved
+  // MSHR, or a write waiting for the MSHR of its line. The wait counts the
+  // cycles in which the requester has a pending entry and ends only when its
+  // turn entry issues, so fill-ins of younger writes of the port can't keep
+  // the oldest one out of the turns.
+  logic [NumPorts-1:0] token_write_q;
+  logic [NumPorts-1:0] mshr_write_q;
+  logic [NumPorts-1:0] mshr_press_q;
+  logic [NumPorts-1:0] mshr_write;
+  logic [NumPorts-1:0] turn_issue;
+  logic [NumRequesters-1:0] holding;
+
   always_comb begin
+    holding = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
+      mshr_write[port] = (entry_valid[PerKind+port*Depth+:Depth] &
+                          entry_wait_mshr[PerKind+port*Depth+:Depth]) != '0;
+      turn_issue[port] = issue_request &&
+          ((pick_any[PerKind+port*Depth+:Depth] & oldest_pending[PerKind+port*Depth+:Depth]) != '0);
       pressed[port] = (write_wait_q[port] == WriteWaitWidth'(WriteWaitLimit)) ||
-          read_behind_write_q[port];
+          read_behind_write_q[port] || token_write_q[port] || mshr_press_q[port];
+      holding[NumPorts+port] = mshr_write_q[port];
     end
     in_turns = '1;
     for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -663,20 +680,34 @@ module hyd_bank_issue
     if (!rst_ni) begin
       write_wait_q <= '0;
       read_behind_write_q <= '0;
+      token_write_q <= '0;
+      mshr_write_q <= '0;
+      mshr_press_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        if (!requester_pending[NumPorts+port] || (issue_request && grant[NumPorts+port])) begin
+        automatic logic writes_left;
+        writes_left = entry_valid[PerKind+port*Depth+:Depth] != '0;
+        if (turn_issue[port] || !writes_left) begin
           write_wait_q[port] <= '0;
-        end else if (write_wait_q[port] != WriteWaitWidth'(WriteWaitLimit)) begin
+        end else if (requester_pending[NumPorts+port] &&
+                     (write_wait_q[port] != WriteWaitWidth'(WriteWaitLimit))) begin
           write_wait_q[port] <= write_wait_q[port] + 1'b1;
         end
         read_behind_write_q[port] <=
             (entry_valid[port*Depth+:Depth] & entry_blocked[port*Depth+:Depth]) != '0;
+        token_write_q[port] <= token_usable &&
+            (slot_oldest_waiter[PerKind+port*Depth+:Depth] != '0);
+        mshr_write_q[port] <= mshr_write[port];
+        mshr_press_q[port] <= mshr_write[port] ||
+            (mshr_press_q[port] && !turn_issue[port] && writes_left);
       end
     end
   end
 
-  assign owner = first_from(requester_pending & in_turns, turn_q);
+  // A pressed write requester whose write waits for the MSHR of its line
+  // keeps the turn while it waits, so the write is the owner when the MSHR
+  // frees and goes ahead of reads that would take a new MSHR for the line
+  assign owner = first_from((requester_pending | holding) & in_turns, turn_q);
   assign fill_in_grant = first_from(requester_ready, fill_in_q);
   assign owner_ready = (owner & turn_ready) != '0;
   assign grant = owner_ready ? owner : fill_in_grant;

@@ -257,9 +257,11 @@ module hyd_mshr_file
   end
 
   // MSHRs with merged reads are offered first, because the reads wait for the
-  // pass. After ReadStreak such offers in a row a bank's offers follow the
-  // rotation alone until one goes to an MSHR without reads, so passes of
-  // full-line writes are not held back for good.
+  // pass. They take turns with the MSHRs that have waited AgeLimit offers,
+  // after the sub-bank choice. After ReadStreak offers in a row to MSHRs with
+  // reads a bank's offers follow the rotation alone until one goes to an MSHR
+  // without reads, so passes of full-line writes are not held back for good.
+  // Offers that the bank turns down or yields count as well.
   localparam int unsigned ReadStreak = 3;
   localparam int unsigned StreakWidth = $clog2(ReadStreak + 1);
 
@@ -295,7 +297,8 @@ module hyd_mshr_file
   for (genvar bank = 0; bank < BanksPerSlice; bank++) begin : gen_pass_arb
     hyd_rr_arb #(
         .N(NumMshrs),
-        .AgeLimit(AgeLimit)
+        .AgeLimit(AgeLimit),
+        .UrgentInTurn(1'b1)
     ) u_pass_arb (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
