@@ -1022,3 +1022,95 @@ On the built design ``load_80`` (``make test-run-load_80.SEED.gate``, seeds 1
 to 8) gave worst hits of 29 to 35 cycles in the mixed phase, 26 to 38 in the
 miss-heavy phase and 22 to 24 with every access a hit on the array build, and
 31 to 40, 22 to 30 and 21 to 25 on the edge build.
+
+Review of reads ahead of writes at issue
+----------------------------------------
+
+A full-line-write warm-up followed by the paced load showed two faults of the
+turns above. A fill pass yielded at most one cycle in a row, and with both
+banks of a slice holding passes the MSHR file offers each bank one only every
+other cycle, so every offer could be yielded while the owner stayed eligible.
+Passes then waited for hundreds of cycles, and reads merged into their MSHRs
+with them. Yielding once between two passes ends that, but with every
+requester in the turns a hit in a busy bank waited for each of the other
+requesters' turns with passes between them, past the 40-cycle bound on both
+builds. The change reviewed here lets only the read requesters and the queue
+head take turns, with write requesters joining while pressed, yields once
+between two passes, and offers MSHRs with merged reads first. The review read
+the requirements and the plan. The first version also starved the writes of
+``uncached_write_under_polling`` on the edge build (RW-6), which the test list
+found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RW-1
+     - The press count belonged to the write requester and started again at
+       any grant, so fill-ins of a port's younger writes to another set,
+       every 20 cycles, kept an older write to a set that three ports read
+       back to back out of the turns for good.
+     - serious
+     - The count runs while the requester has a pending entry and starts
+       again only when its turn entry issues or no write entry is left.
+     - ``uncached_write_under_polling`` and the full test list pass. The
+       case itself has no directed test.
+   * - RW-2
+     - A write that is the bank's oldest waiter for any MSHR holds the
+       reserved MSHR, and as an unpressed write it waited up to about 37
+       cycles behind the reads before it used it, while queued reads could
+       not take that MSHR.
+     - minor
+     - A write holding the reservation is pressed.
+     - Full test list.
+   * - RW-3
+     - A read that counts as a hit (its line in a full-line write's MSHR, or
+       its fill already arrived) can find that MSHR's merge slots full and
+       wait in the wait queue behind the bank's misses, about 43 to 110
+       cycles in the miss-heavy phase.
+     - serious
+     - Not built. The path is older than this change. Holding such a read in
+       its entry until the MSHR stops matching would end it.
+     - None; not reproduced. Listed as a known issue.
+   * - RW-4
+     - The plan's MSHR offer order did not say how the sub-bank choice, the
+       reads first, the three-in-a-row limit and the aged MSHRs combine. Read
+       one way, passes halve while the MSHRs with reads sit in one sub-bank;
+       read another, index order among the MSHRs with reads starves a
+       high-numbered one with a merged hit.
+     - minor
+     - The plan gives the order in three steps, the sub-bank choice first,
+       and the MSHRs with reads and the aged ones take turns in the rotation
+       rather than going in index order (a parameter of ``hyd_rr_arb``).
+     - ``make formal`` proves the arbiter's urgent turn order at five
+       requesters.
+   * - RW-5
+     - The load budget lost its figure for the wait at issue, had no line
+       for a hit waiting for the pass of its MSHR, counted one turn of the
+       writes where a read behind its port's write waits for one turn per
+       older pending write, and quoted a wait of 34 cycles that no listed
+       run gave.
+     - minor
+     - The budget gives 2 to 4 cycles per turn ahead of the hit while passes
+       queue and 4 cycles per MSHR with reads ahead in the rotation, the
+       turns of the writes are stated as one per older pending write, and
+       the figure is gone.
+     - ``load_80`` and ``load_80_scattered`` measure the result.
+   * - RW-6
+     - A core polls an uncached line with eight reads in flight and another
+       port writes 16 bytes to it. The write waits for the line's MSHR,
+       which holds reads, and each time the MSHR freed a read of the line
+       took the turn, allocated a new MSHR and sent the write back to wait.
+       With reads first the write never won, and its B came only after the
+       polling stopped (2,076 cycles).
+     - serious
+     - A write that waits for the MSHR of its line presses its requester
+       until its turn entry issues, and the turn pointer stays on that
+       requester while the write waits, so the write is the owner when the
+       MSHR frees.
+     - ``uncached_write_under_polling`` (edge, seed 11): worst B 81 cycles.
