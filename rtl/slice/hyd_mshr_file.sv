@@ -218,23 +218,19 @@ module hyd_mshr_file
     end
     for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
       for (int unsigned i = 0; i < NumMshrs; i++) begin
-        pass_cand[bank][i] = complete[i] && (line_q[i][SliceBits] == bank[0]) &&
-            !(pass_issue_i[bank] && (pass_idx_q[bank] == IdxBits'(i)));
+        pass_cand[bank][i] = complete[i] && (line_q[i][SliceBits] == bank[0]);
       end
     end
   end
 
   // A bank's passes of one sub-bank must be three cycles apart (the tag write
-  // and the install), and a bank is offered a pass only every other cycle while
-  // both banks have one. So the next offer prefers the sub-bank that the passes
-  // issued now and a cycle ago leave free, and takes the other only when no
-  // pass of a free one is complete.
+  // and the install), and a bank is offered a pass at most every other cycle.
+  // So the next offer prefers the sub-bank that the pass issued a cycle ago
+  // leaves free, and takes the other only when no pass of a free one is
+  // complete.
   always_comb begin
     for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
       pass_sub_busy[bank] = pass_sub_busy_q[bank];
-      if (pass_issue_i[bank]) begin
-        pass_sub_busy[bank][sub_bank(Cfg, pass_line_q[bank])] = 1'b1;
-      end
       for (int unsigned i = 0; i < NumMshrs; i++) begin
         pass_other_sub[bank][i] = pass_cand[bank][i] &&
             !pass_sub_busy[bank][sub_bank(Cfg, line_q[i])];
@@ -324,12 +320,17 @@ module hyd_mshr_file
         };
   end
 
-  // One bank is offered a pass per cycle, in turns when both have one. No pass
-  // is offered in the cycle after a response lost the read port to a pass.
-  assign pass_take[0] = !rsp_blocked && pass_grant_valid[0] &&
-      (!pass_grant_valid[1] || !pass_turn_q);
-  assign pass_take[1] = !rsp_blocked && pass_grant_valid[1] &&
-      (!pass_grant_valid[0] || pass_turn_q);
+  // One bank is offered a pass per cycle, in turns when both have one, and
+  // never in the cycle in which it decides on its last offer. The pass that
+  // issues then is out of the candidates by the next offer through its
+  // issued flag, so the bank's issue decision stays off the offer's path. No
+  // pass is offered in the cycle after a response lost the read port to a
+  // pass.
+  logic [BanksPerSlice-1:0] pass_open;
+
+  assign pass_open = pass_grant_valid & ~pass_valid_q;
+  assign pass_take[0] = !rsp_blocked && pass_open[0] && (!pass_open[1] || !pass_turn_q);
+  assign pass_take[1] = !rsp_blocked && pass_open[1] && (!pass_open[0] || pass_turn_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,7 +344,7 @@ module hyd_mshr_file
       for (int unsigned bank = 0; bank < BanksPerSlice; bank++) begin
         pass_line_q[bank] <= line_q[pass_grant_idx[bank]];
       end
-      if (&pass_grant_valid && (pass_take != '0)) begin
+      if (&pass_open && (pass_take != '0)) begin
         pass_turn_q <= pass_take[0];
       end
     end
