@@ -45,6 +45,17 @@ class hyd_env;
     return 1;
   endfunction
 
+  // AR handshake of the oldest read still open on any port; a read not yet accepted will
+  // be accepted later than this cycle
+  function longint oldest_read_accept();
+    longint t;
+    t = tb_cycle;
+    foreach (req[p]) begin
+      foreach (req[p].rd_out[i]) if (req[p].rd_out[i].t_ax < t) t = req[p].rd_out[i].t_ax;
+    end
+    return t;
+  endfunction
+
   function longint last_progress();
     longint t;
     t = reset_release;
@@ -70,7 +81,10 @@ class hyd_env;
       if (!ctrl.rst_n) check_reset_outputs();
       else arm_after_init();
       watchdog();
-      if (tb_cycle % 256 == 0) model.prune_open();
+      if (tb_cycle % 256 == 0) begin
+        model.prune_open();
+        hyd_line_writes::prune(oldest_read_accept());
+      end
       tb_cycle++;
     end
   endtask
@@ -200,6 +214,7 @@ class hyd_env;
     reset_outputs_reported = 0;
     foreach (req[p]) req[p].reset();
     foreach (mem[m]) mem[m].reset();
+    hyd_line_writes::clear();
     model.reset();
     repeat (cycles) @(negedge ctrl.clk_i);
     #0.2;

@@ -1,5 +1,54 @@
 // AXI4 master on one requester port
 
+// Writes of every port by line, kept from their AW handshake until no open read can
+// have been accepted before their B. The members are static because creating an object
+// would draw a seed from the thread and move every later random draw of the test.
+class hyd_line_writes;
+  static hyd_axi_txn writes[line_t][$];
+
+  static function void add(hyd_axi_txn t);
+    line_t seen[$];
+    for (int unsigned i = 0; i < t.beats(); i++) begin
+      line_t line;
+      line = t.beat_line(i);
+      if (line inside {seen}) continue;
+      seen.push_back(line);
+      writes[line].push_back(t);
+    end
+  endfunction
+
+  // A write of another port to the line whose AW came before the first R beat and whose B
+  // had not come by the read's AR handshake
+  static function bit raced(hyd_axi_txn rd, longint first_r);
+    line_t line;
+    line = rd.first_line();
+    if (!writes.exists(line)) return 0;
+    for (int i = 0; i < writes[line].size(); i++) begin
+      hyd_axi_txn w;
+      w = writes[line][i];
+      if (w.port != rd.port && w.t_ax >= 0 && w.t_ax < first_r && (w.t_b < 0 || w.t_b > rd.t_ax))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Writes whose B came at or before the oldest open AR handshake
+  static function void prune(longint oldest_ar);
+    line_t done_lines[$];
+    foreach (writes[line]) begin
+      for (int i = writes[line].size() - 1; i >= 0; i--) begin
+        if (writes[line][i].t_b >= 0 && writes[line][i].t_b <= oldest_ar) writes[line].delete(i);
+      end
+      if (writes[line].size() == 0) done_lines.push_back(line);
+    end
+    foreach (done_lines[i]) writes.delete(done_lines[i]);
+  endfunction
+
+  static function void clear();
+    writes.delete();
+  endfunction
+endclass
+
 class hyd_req_bfm;
   virtual hyd_req_if vif;
   int port;
@@ -45,6 +94,7 @@ class hyd_req_bfm;
   longint writes_done;
   longint hit_count;
   longint miss_count;
+  longint raced_count;
   longint hit_wait_sum;
   longint hit_wait_max;
   longint hit_wait_from_valid_max;
@@ -92,6 +142,7 @@ class hyd_req_bfm;
   function void clear_figures();
     hit_count = 0;
     miss_count = 0;
+    raced_count = 0;
     hit_wait_sum = 0;
     hit_wait_max = 0;
     hit_wait_from_valid_max = 0;
@@ -162,6 +213,7 @@ class hyd_req_bfm;
       t = aw_q.pop_front();
       t.t_ax = tb_cycle;
       wr_out.push_back(t);
+      hyd_line_writes::add(t);
       aw_pending = 0;
       last_progress = tb_cycle;
       maybe_begin_write(t);
@@ -295,7 +347,9 @@ class hyd_req_bfm;
     if (index == 0) begin
       t.t_first_r = r_start;
       if (t.no_older_same_id) begin
-        if (t.fill_pending_at_ar || dram.line_was_fetched(t.first_line(), t.t_ax)) begin
+        if (hyd_line_writes::raced(t, r_start)) begin
+          raced_count++;
+        end else if (t.fill_pending_at_ar || dram.line_was_fetched(t.first_line(), t.t_ax)) begin
           miss_count++;
         end else begin
           longint wait_cycles;

@@ -888,15 +888,18 @@ class hyd_test_dr06_small_caps_paced extends hyd_test_load_80;
     longint worst;
     longint hits;
     longint misses;
+    longint raced;
     worst  = 0;
     hits   = 0;
     misses = 0;
+    raced  = 0;
     for (int p = 0; p < NumReq; p++) begin
       tb_measure($sformatf("small_caps_paced_max_hit_wait_%s_port%0d", phase, p),
                  real'(env.req[p].hit_wait_max), "cycles");
       if (env.req[p].hit_wait_max > worst) worst = env.req[p].hit_wait_max;
       hits += env.req[p].hit_count;
       misses += env.req[p].miss_count;
+      raced += env.req[p].raced_count;
       if (env.req[p].hit_over_limit > 0) begin
         tb_miss($sformatf(
                 "small caps %s: %0d hits on port %0d waited more than %0d cycles (worst %0d)",
@@ -912,6 +915,7 @@ class hyd_test_dr06_small_caps_paced extends hyd_test_load_80;
     tb_measure($sformatf("small_caps_paced_max_hit_wait_%s", phase), real'(worst), "cycles");
     tb_measure($sformatf("small_caps_paced_hit_reads_%s", phase), real'(hits), "reads");
     tb_measure($sformatf("small_caps_paced_miss_reads_%s", phase), real'(misses), "reads");
+    tb_measure($sformatf("small_caps_paced_raced_reads_%s", phase), real'(raced), "reads");
     if (hits == 0) tb_error($sformatf("small caps %s: no read counted as a hit", phase));
   endfunction
 

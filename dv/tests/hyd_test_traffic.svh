@@ -308,10 +308,12 @@ class hyd_test_load_80 extends hyd_test_base;
     longint worst_from_valid;
     longint hits;
     longint misses;
+    longint raced;
     worst  = 0;
     worst_from_valid = 0;
     hits   = 0;
     misses = 0;
+    raced  = 0;
     report_worst_hits(phase);
     for (int p = 0; p < NumReq; p++) begin
       tb_measure($sformatf("max_hit_wait_80pct_%s_port%0d", phase, p),
@@ -322,6 +324,7 @@ class hyd_test_load_80 extends hyd_test_base;
       end
       hits += env.req[p].hit_count;
       misses += env.req[p].miss_count;
+      raced += env.req[p].raced_count;
       if (env.req[p].hit_over_limit > 0) begin
         tb_miss($sformatf(
                  "load %s: %0d hits on port %0d waited more than %0d cycles (worst %0d)",
@@ -340,6 +343,7 @@ class hyd_test_load_80 extends hyd_test_base;
                "cycles");
     tb_measure($sformatf("hit_reads_80pct_%s", phase), real'(hits), "reads");
     tb_measure($sformatf("miss_reads_80pct_%s", phase), real'(misses), "reads");
+    tb_measure($sformatf("raced_reads_80pct_%s", phase), real'(raced), "reads");
     if (hits == 0) tb_error($sformatf("load %s: no read counted as a hit", phase));
   endfunction
 
@@ -447,6 +451,124 @@ class hyd_test_load_80 extends hyd_test_base;
     end
     report("all_hit");
     tb_measure("load_cycles", real'(tb_cycle - start), "cycles");
+  endtask
+endclass
+
+// The paced load straight after a warm-up of scattered full-line writes. Builds with three
+// requester ports run it as an all-hit phase on a 20-cycle memory, the others as a mixed
+// phase with 20% fresh lines on a memory that answers in 40 to 100 cycles.
+class hyd_test_load_80_scattered extends hyd_test_load_80;
+  localparam int unsigned MaxWarmWrites = 24;
+  localparam int unsigned QuietCycles = 40;
+
+  int unsigned scattered_count;
+  int unsigned load_cycles;
+  int unsigned fresh_percent;
+  string phase;
+  addr_t scattered[$];
+
+  function new(hyd_env e);
+    super.new(e);
+    if (NumReq == 3) begin
+      scattered_count = 800;
+      load_cycles = 2000;
+      fresh_percent = 0;
+      phase = "all_hit_scattered";
+    end else begin
+      scattered_count = 1200;
+      load_cycles = 2500;
+      fresh_percent = 20;
+      phase = "mixed_scattered";
+    end
+  endfunction
+
+  // Distinct lines drawn over the hot region
+  function void draw_scattered();
+    bit taken[addr_t];
+    if (scattered_count > warm_lines) begin
+      tb_error($sformatf(
+               "load scattered: %0d lines asked of a hot region of %0d", scattered_count, warm_lines
+               ));
+      scattered_count = warm_lines;
+    end
+    while (scattered.size() < scattered_count) begin
+      addr_t a;
+      a = fp.hot_base + 64 * addr_t'($urandom_range(warm_lines - 1, 0));
+      if (taken.exists(a)) continue;
+      taken[a] = 1;
+      scattered.push_back(a);
+    end
+  endfunction
+
+  // A burst starts at a scattered line, or at a fresh line of the cold region, and moves to
+  // the start of its page when it would cross the page
+  virtual function hyd_axi_txn load_txn(bit is_write, int unsigned lines,
+                                        int unsigned cold_percent);
+    hyd_axi_txn t;
+    addr_t a;
+    t = new();
+    if (chance(cold_percent)) begin
+      a = fp.cold_base + ((addr_t'($urandom) << 6) % addr_t'(fp.cold_span));
+    end else begin
+      a = scattered[$urandom_range(scattered.size()-1, 0)];
+    end
+    if ((a & addr_t'(12'hfff)) + 64 * addr_t'(lines) > 4096) a = a & ~addr_t'(12'hfff);
+    t.make_line(is_write, a, lines);
+    t.id = 8'($urandom_range(15, 0));
+    return t;
+  endfunction
+
+  // One full-line write per scattered line, the ports in turn
+  task warm_scattered();
+    int unsigned quiet;
+    int unsigned max_writes[NumReq];
+    longint start;
+    foreach (env.req[p]) begin
+      max_writes[p] = env.req[p].max_writes;
+      env.req[p].max_writes = MaxWarmWrites;
+    end
+    foreach (scattered[i]) begin
+      hyd_axi_txn t;
+      t = new();
+      t.make_line(1, scattered[i], 1);
+      t.id = 8'($urandom_range(15, 0));
+      env.req[i%NumReq].push(t);
+    end
+    env.wait_ports_idle();
+
+    // Only memory is waited for, so the slices may still be installing lines
+    quiet = 0;
+    start = tb_cycle;
+    while (quiet < QuietCycles) begin
+      env.wait_cycles(1);
+      quiet = env.memory_idle() ? quiet + 1 : 0;
+      if (tb_cycle - start > 20000) begin
+        tb_error("load scattered: memory not idle 20,000 cycles after the warm-up writes");
+        break;
+      end
+    end
+    tb_measure("load_scattered_warm_cycles", real'(tb_cycle - start), "cycles");
+    foreach (env.req[p]) begin
+      env.req[p].max_writes = max_writes[p];
+      env.req[p].clear_figures();
+    end
+  endtask
+
+  task body();
+    if (fresh_percent == 0) env.set_latency(20);
+    else env.set_latency(40, 60);
+    wait_ready();
+    hyd_probe_clock(env);
+    fp.hot_span = 64 * warm_lines;
+    draw_scattered();
+    warm_scattered();
+    foreach (env.req[p]) begin
+      env.req[p].keep_hits = 1;
+      rd_next[p] = draw_lines();
+      wr_next[p] = draw_lines();
+    end
+    load_phase(phase, load_cycles, fresh_percent);
+    report(phase);
   endtask
 endclass
 
