@@ -8,6 +8,7 @@
 `include "hyd_test_rr.svh"
 `include "hyd_test_inject_fill.svh"
 `include "hyd_test_polling.svh"
+`include "hyd_test_rw.svh"
 
 function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_smoke smoke;
@@ -34,6 +35,8 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_tag_inject_single_bit tag_inject_single_bit;
   hyd_test_fills_behind_many_writebacks fills_behind_many_writebacks;
   hyd_test_uncached_write_under_polling uncached_write_under_polling;
+  hyd_test_rw1_write_behind_set_reads rw1;
+  hyd_test_rw3_hit_behind_full_merge rw3;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -130,6 +133,14 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "uncached_write_under_polling": begin
       uncached_write_under_polling = new(env);
       return uncached_write_under_polling;
+    end
+    "rw1_write_behind_set_reads": begin
+      rw1 = new(env);
+      return rw1;
+    end
+    "rw3_hit_behind_full_merge": begin
+      rw3 = new(env);
+      return rw3;
     end
     default: return create_stress_test(name, env);
   endcase
