@@ -647,32 +647,40 @@ module hyd_bank_issue
   endfunction
 
   // Pressed writes: the turn entry pending for the wait limit, a read of the
-  // port waiting on one of the writes, a write holding the bank's reserved
-  // MSHR, or a write waiting for the MSHR of its line. The wait counts the
-  // cycles in which the requester has a pending entry and ends only when its
-  // turn entry issues, so fill-ins of younger writes of the port can't keep
-  // the oldest one out of the turns.
+  // port waiting on one of the writes, or a write holding the bank's reserved
+  // MSHR. The wait counts the cycles in which the requester has a pending
+  // entry and ends only when its turn entry issues, so fill-ins of younger
+  // writes of the port can't keep the oldest one out of the turns.
   logic [NumPorts-1:0] token_write_q;
   logic [NumPorts-1:0] mshr_write_q;
-  logic [NumPorts-1:0] mshr_press_q;
+  logic [NumPorts-1:0] released_q;
   logic [NumPorts-1:0] mshr_write;
+  logic [NumPorts-1:0] released;
   logic [NumPorts-1:0] turn_issue;
-  logic [NumRequesters-1:0] holding;
 
+  // A write whose wait for the MSHR of its line has just ended takes the turns
+  // alone until its requester's turn entry issues. Reads of another port that
+  // miss on the line would otherwise take a new MSHR as the old one frees and
+  // send the write back to wait, every time.
   always_comb begin
-    holding = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       mshr_write[port] = (entry_valid[PerKind+port*Depth+:Depth] &
                           entry_wait_mshr[PerKind+port*Depth+:Depth]) != '0;
+      released[port] = (mshr_write_q[port] && !mshr_write[port]) || released_q[port];
       turn_issue[port] = issue_request &&
           ((pick_any[PerKind+port*Depth+:Depth] & oldest_pending[PerKind+port*Depth+:Depth]) != '0);
       pressed[port] = (write_wait_q[port] == WriteWaitWidth'(WriteWaitLimit)) ||
-          read_behind_write_q[port] || token_write_q[port] || mshr_press_q[port];
-      holding[NumPorts+port] = mshr_write_q[port];
+          read_behind_write_q[port] || token_write_q[port];
     end
     in_turns = '1;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       in_turns[NumPorts+port] = pressed[port];
+    end
+    if (released != '0) begin
+      in_turns = '0;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        in_turns[NumPorts+port] = released[port];
+      end
     end
   end
 
@@ -682,7 +690,7 @@ module hyd_bank_issue
       read_behind_write_q <= '0;
       token_write_q <= '0;
       mshr_write_q <= '0;
-      mshr_press_q <= '0;
+      released_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
         automatic logic writes_left;
@@ -698,16 +706,12 @@ module hyd_bank_issue
         token_write_q[port] <= token_usable &&
             (slot_oldest_waiter[PerKind+port*Depth+:Depth] != '0);
         mshr_write_q[port] <= mshr_write[port];
-        mshr_press_q[port] <= mshr_write[port] ||
-            (mshr_press_q[port] && !turn_issue[port] && writes_left);
+        released_q[port] <= released[port] && !turn_issue[port] && writes_left && !mshr_write[port];
       end
     end
   end
 
-  // A pressed write requester whose write waits for the MSHR of its line
-  // keeps the turn while it waits, so the write is the owner when the MSHR
-  // frees and goes ahead of reads that would take a new MSHR for the line
-  assign owner = first_from((requester_pending | holding) & in_turns, turn_q);
+  assign owner = first_from(requester_pending & in_turns, turn_q);
   assign fill_in_grant = first_from(requester_ready, fill_in_q);
   assign owner_ready = (owner & turn_ready) != '0;
   assign grant = owner_ready ? owner : fill_in_grant;
