@@ -572,9 +572,8 @@ once by each other owner and once by each other fill-in, 2N - 2 issues for N
 requesters (16 in the array build, 12 in the edge build).
 
 A write requester is pressed while its turn entry has waited 32 cycles, while
-a read entry of its port waits for one of its writes to the same line, while
-one of its writes holds the bank's reserved MSHR, and from the time one of its
-writes waits for the MSHR of its line until its turn entry issues. The wait counts the
+a read entry of its port waits for one of its writes to the same line, and
+while one of its writes holds the bank's reserved MSHR. The wait counts the
 cycles in which the requester has a pending entry, and it starts again only
 when the turn entry issues or the requester has no entry left, so fill-ins of
 younger writes of the port can't keep an older one out of the turns. All three
@@ -594,10 +593,12 @@ it.
 A write waits for the MSHR of its line when that MSHR holds reads, and reads
 of another port that miss on the line take a new MSHR as soon as the old one
 frees. A core polling an uncached line does exactly that, and with reads first
-its writes lost every such race. So the pointer stays on a pressed write
-requester while one of its writes waits for an MSHR, as if it had a pending
-entry, and the cycles go to fill-ins meanwhile. When the MSHR frees, the write
-is the owner and issues ahead of the reads of its line.
+its writes lost every such race. So in the cycle that a write's wait for its
+MSHR ends, its write requester takes the turns alone, and keeps them until its
+turn entry issues. Only such requesters are owners then, and the others fill
+in as usual. Holding the turn pointer on the write for the whole wait served
+it as well, but every hit of the bank then had only the fill-ins for as long
+as the MSHR took.
 
 We keep the turn through short holds because a fill pass reserves its
 sub-bank's tag RAM at S2 and data array at S3. When the owner's turn came in

@@ -1076,7 +1076,10 @@ found.
      - serious
      - Not built. The path is older than this change. Holding such a read in
        its entry until the MSHR stops matching would end it.
-     - None; not reproduced. Listed as a known issue.
+     - ``rw3_hit_behind_full_merge`` sends six reads of a line after its
+       full-line write's B with every MSHR busy, and they stay within the
+       bound (at most 39 cycles), so the path was not reproduced. Listed as
+       a known issue.
    * - RW-4
      - The plan's MSHR offer order did not say how the sub-bank choice, the
        reads first, the three-in-a-row limit and the aged MSHRs combine. Read
@@ -1109,8 +1112,12 @@ found.
        With reads first the write never won, and its B came only after the
        polling stopped (2,076 cycles).
      - serious
-     - A write that waits for the MSHR of its line presses its requester
-       until its turn entry issues, and the turn pointer stays on that
-       requester while the write waits, so the write is the owner when the
-       MSHR frees.
-     - ``uncached_write_under_polling`` (edge, seed 11): worst B 81 cycles.
+     - In the cycle that a write's wait for its line's MSHR ends, its
+       requester takes the turns alone until its turn entry issues, so the
+       write is the owner as the MSHR frees. Keeping the turn pointer on the
+       write for its whole wait, tried first, served it too, but left the
+       hits of the bank to the fill-ins for as long as the MSHR took, and a
+       hit of ``load_80_scattered`` (array, seed 8) waited 28 cycles at
+       issue.
+     - ``uncached_write_under_polling``: worst B 81 cycles on the edge build
+       (seed 11) and 82 on the array build (seed 1).

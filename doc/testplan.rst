@@ -301,6 +301,23 @@ Design-review tests
        the four fills must reach memory within 40 cycles of its AR (8 to 9
        on an idle cache), and each held fill within 40 cycles of its B (a
        target on the array build, the rule on the edge build).
+   * - ``rw1_write_behind_set_reads``
+     - Sixteen resident lines of one set, which the other ports read back to
+       back with several reads each in flight for 3,000 cycles. Port 0 writes
+       one of them whole and then a line of another set of the same bank and
+       sub-bank every 20 cycles with new IDs. The first write's B must come
+       within 2,000 cycles of its AW, and every read returns the model's
+       data.
+   * - ``rw3_hit_behind_full_merge``
+     - A 150-cycle memory, and the other ports keep 48 misses of one bank in
+       flight so every MSHR of the slice is busy and misses queue. In 16
+       rounds port 0 writes a line X of that bank whole and sends six reads
+       of X with their own IDs, right behind the write in every other round
+       and after its B in the others. Every read of X that counts as a hit
+       must return its first beat within 40 cycles. It is a known failure on
+       both builds, because the reads sent with the write wait behind it in
+       the bank while it waits for an MSHR (119 to 200 cycles). Reads sent
+       after the B stay within the bound.
    * - ``uncached_write_under_polling``
      - Partition 5 without ways and a 4 KiB window of it with event 9, and a
        60-cycle memory. Port 1 keeps 4, then 8, reads of one line in flight,
@@ -598,6 +615,17 @@ section of the interface specification, measured as that section defines.
        on a 150-cycle memory and keeps the MSHRs full. The block is then
        reset and the hot lines are written again, so in the all-hit phase
        (8,000 cycles) every access hits.
+   * - ``load_80_scattered``
+     - ``max_hit_wait_80pct``, ``raced_reads_80pct``, per phase
+     - Random lines of the hot region written once each with a full-line
+       write, the ports in turn with at most 24 writes in flight each, then
+       40 idle memory cycles and nothing else waited for, so the slice may
+       still be installing lines when the paced 80% load starts. Every burst
+       starts at one of those lines (at its page's start when it would cross
+       the page). The edge build writes 800 lines, its memory answers in 20
+       cycles, and no fresh lines follow for 2,000 cycles. The array build
+       writes 1,200, its memory answers in 40 to 100 cycles, and 20% of the
+       bursts start at fresh lines for 2,500 cycles.
    * - ``window_ack_latency``
      - ``window_ack_latency``
      - One-line writes to a window on an idle cache, hitting and missing.
