@@ -77,3 +77,8 @@ foreach corner $::env(CORNERS) {
       -endpoint_path_count 1 -format summary > $::env(REPORTS_DIR)/6_worst_${check}_${corner}.rpt
   }
 }
+
+# Clock tree latency at each corner, for the tree allowances of the split budget
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner > $::env(REPORTS_DIR)/6_clock_latency_${corner}.rpt
+}

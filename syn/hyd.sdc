@@ -30,50 +30,71 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 # the receiving unit. Counted from the driving flop's clock, the output reaches
 # the driver's pin by 175 ps (the flop, its inverter and the output buffer), the
 # route and its repeaters take the next 600 ps, and the receiving input is due
-# at 775 ps.
+# 775 ps after the driving flop's clock.
 #
 # Port delays count from the edge at the unit's clk_i, which the top brings to
-# every unit at the same time, and the driving flop is clocked only at the end of
-# the driver's own tree (268 ps in the crossbar, 222 ps in the registers and
-# 213 ps in the response return at the slow corner). Both sides of the split are
-# therefore moved by an allowance for that tree. The receiving flops sit at the
-# end of a similar tree, so the receiver keeps about the time that 775 ps would
-# leave it with ideal clocks.
-set unit_clock_tree 300  ;# the driving unit's own clock tree, slow corner
+# every unit at the same time, while the driving flop is clocked at the end of
+# the driver's own tree. Both sides of an interface are therefore moved by an
+# allowance for the driving unit's tree, and the receiving flops sit at the end
+# of the receiver's own tree, which adds to the time the receiver keeps.
 set flop_output 150      ;# ASAP7 flop with asynchronous reset and its inverter, slow corner
 set output_stage 25      ;# the output buffer in front of the driver's pin
 set wire_share 0.25      ;# the route between the pins and the output buffer
-set split_output_due [expr {$unit_clock_tree + $flop_output + $output_stage}]
-set split_input_max [expr {$unit_clock_tree + $flop_output + $wire_share * $clock_period}]
-set split_output_max [expr {$clock_period - $split_output_due}]
+set fast_flop 30         ;# ASAP7 flop at the fast corner with the least load
 
-# The earliest arrival is one instant on both sides: the driver holds its output
-# until then and the receiver counts on it. It is not moved by the tree allowance,
-# because an earlier arrival is the safe side for hold.
-set split_min $input_min  ;# a flop next to the driver's pin, as on the block's inputs
+# Clock tree of each driving unit, as laid out
+# The late figure covers the latest register clock at the slow corner, and the
+# early figure the earliest one at the fast corner. The crossbar (252 ps), the
+# response return (218 ps), the registers (199 ps), the memory port (139 ps) and
+# the power-fail synchronizer (21 ps) share one late allowance of 300 ps. The
+# slice has a tree of 351 to 653 ps at the slow corner, so it gets 700 ps. Its
+# early figure is taken from its slow corner at the other units' ratio between
+# the corners (0.6), because its fast corner had not been read.
+array set tree_late {
+  xbar 300
+  rsp 300
+  regs 300
+  power_fail_sync 300
+  mem 300
+  slice 700
+}
+array set tree_early {
+  xbar 130
+  rsp 120
+  regs 90
+  power_fail_sync 0
+  mem 60
+  slice 180
+}
 
 # Only the full build tops have the memory ports' response inputs
 set top [expr {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0}]
 
-# Applies the split to whichever side of the interface this unit holds. The
-# full build tops hold neither side.
-proc split_interface {outputs inputs} {
-  global top split_input_max split_output_max split_min
+# Applies the split to whichever side of the interface this unit holds. The full
+# build tops hold neither side. The earliest arrival is one instant on both
+# sides: the driving unit's earliest tree and a fast flop. The driver holds its
+# output until then, and the receiver counts on it for hold.
+proc split_interface {driver outputs inputs} {
+  global top clock_period tree_late tree_early flop_output output_stage wire_share fast_flop
   if {$top} {
     return
   }
+  set output_due [expr {$tree_late($driver) + $flop_output + $output_stage}]
+  set output_max [expr {$clock_period - $output_due}]
+  set input_max [expr {$tree_late($driver) + $flop_output + $wire_share * $clock_period}]
+  set earliest [expr {$tree_early($driver) + $fast_flop}]
   foreach pattern $outputs {
     set ports [get_ports -quiet $pattern]
     if {[llength $ports] > 0} {
-      set_output_delay -max $split_output_max -clock core_clock $ports
-      set_output_delay -min [expr {-$split_min}] -clock core_clock $ports
+      set_output_delay -max $output_max -clock core_clock $ports
+      set_output_delay -min [expr {-$earliest}] -clock core_clock $ports
     }
   }
   foreach pattern $inputs {
     set ports [get_ports -quiet $pattern]
     if {[llength $ports] > 0} {
-      set_input_delay -max $split_input_max -clock core_clock $ports
-      set_input_delay -min $split_min -clock core_clock $ports
+      set_input_delay -max $input_max -clock core_clock $ports
+      set_input_delay -min $earliest -clock core_clock $ports
     }
   }
 }
@@ -83,34 +104,34 @@ proc split_interface {outputs inputs} {
 # output buffer.
 
 # Crossbar to slice: the request register (valid_q, head_q, mask_q, data_q)
-split_interface {slice_req_valid_o* slice_req_o*} {req_valid_i* req_i*}
+split_interface xbar {slice_req_valid_o* slice_req_o*} {req_valid_i* req_i*}
 
 # Crossbar to requester port: the credit return register (credit_q)
-split_interface {port_credit_o*} {credit_i*}
+split_interface xbar {port_credit_o*} {credit_i*}
 
 # Response return to requester port: the line and acknowledge registers
 # (rd_valid_q, rd_line_q, ack_valid_q, ack_q)
-split_interface {port_rd_valid_o* port_rd_line_o* port_ack_valid_o* port_ack_o*} \
+split_interface rsp {port_rd_valid_o* port_rd_line_o* port_ack_valid_o* port_ack_o*} \
   {rd_line_valid_i* rd_line_i* ack_valid_i* ack_i*}
 
 # Registers to requester ports and slices: the configuration registers of the
 # register unit's parts (bankmap_q, part_q, window_q, default_part_q, maint_q,
 # inject_q, hold_q, flush_done_q)
-split_interface {reg_cfg_o*} {reg_cfg_i*}
+split_interface regs {reg_cfg_o*} {reg_cfg_i*}
 
 # Power-fail synchronizer to the registers and slices: its second flop (sync_q)
-split_interface {q_o*} {power_fail_i*}
+split_interface power_fail_sync {q_o*} {power_fail_i*}
 
 # Slice to memory port: the fill request register of the MSHR file (ar_valid_q,
 # ar_line_q, ar_idx_q)
-split_interface {fill_req_valid_o* fill_req_o*} {fill_req_valid_i* fill_req_i*}
+split_interface slice {fill_req_valid_o* fill_req_o*} {fill_req_valid_i* fill_req_i*}
 
 # Memory port to slice: the R register (r_q) carries the fill beat's fields.
 # fill_beat_valid_o is not split, because it also decodes the client.
-split_interface {fill_beat_o*} {fill_beat_i*}
+split_interface mem {fill_beat_o*} {fill_beat_i*}
 
 # Memory port to registers: the error register of the error queues (err_q)
-split_interface {err_o*} {mem_err_i*}
+split_interface mem {err_o*} {mem_err_i*}
 
 # The other outputs between units have logic behind their flops and keep the
 # 40% budget on both sides. Each could be split once its driver leaves a flop:
