@@ -44,12 +44,16 @@ set fast_flop 30         ;# ASAP7 flop at the fast corner with the least load
 
 # Clock tree of each driving unit, as laid out
 # The late figure covers the latest register clock at the slow corner, and the
-# early figure the earliest one at the fast corner. The crossbar (252 ps), the
-# response return (218 ps), the registers (199 ps), the memory port (139 ps) and
-# the power-fail synchronizer (21 ps) share one late allowance of 300 ps. The
-# slice has a tree of 351 to 653 ps at the slow corner, so it gets 700 ps. Its
-# early figure is taken from its slow corner at the other units' ratio between
-# the corners (0.6), because its fast corner had not been read.
+# early figure the earliest one at the fast corner, rounded down to 10 ps. The
+# crossbar (252 ps), the response return (239 ps), the registers (200 ps), the
+# memory port (156 ps) and the power-fail synchronizer (21 ps) share one late
+# allowance of 300 ps. The slice's tree reached 653 ps in one layout and 496 ps
+# in another, so it gets 700 ps. For the slice's fill requests the output is then
+# due at 875 ps and the memory port's input at 1,475 ps, which leaves the memory
+# port 1,025 ps and its own tree for its input logic and setup.
+# At the fast corner the earliest register clocks were 133 ps in the crossbar,
+# 123 ps in the response return, 95 ps in the registers, 69 ps in the memory
+# port, 9 ps in the power-fail synchronizer and 123 ps in the slice.
 array set tree_late {
   xbar 300
   rsp 300
@@ -64,7 +68,7 @@ array set tree_early {
   regs 90
   power_fail_sync 0
   mem 60
-  slice 180
+  slice 120
 }
 
 # Only the full build tops have the memory ports' response inputs
