@@ -2023,12 +2023,17 @@ of the period to its pin, while the receiving unit expects the signal at 40%.
 Where the driving output leaves a flop with no gate behind it, the constraints
 split the period instead. We take 150 ps for the flop's clock to output (an
 ASAP7 flop with asynchronous reset and its output inverter at the slow corner
-measures about 135 ps) and 25% of the period, 625 ps, for the wires from that
-flop to the receiving unit's pin. The receiving input is therefore due at 775
-ps, and the driving unit has to have the output at its pin by 775 ps (an
-output delay of 1,725 ps), so the two layouts together account for exactly one
-period and each checks its own side. The earliest arrival is 50 ps on both
-sides: the driver holds its output that long and the receiver counts on it.
+measures about 135 ps), 25 ps for the output buffer and 600 ps for the route
+between the two pins, so the receiving input is due 775 ps after the driving
+flop's clock. Port delays count from the edge at each unit's clock pin, while
+the driving flop is clocked at the end of its own unit's tree, so both sides
+are moved by an allowance for the driving unit's tree, which is 300 ps for most
+units and 700 ps for the slice. A crossbar output is then due at its pin by
+475 ps (an output delay of 2,025 ps) and the slice's input at 1,075 ps, so the two
+layouts together account for exactly one period and each checks its own side.
+The earliest arrival is also one figure for both sides, the driving unit's
+earliest register clock at the fast corner plus 30 ps for a fast flop. The
+driver holds its output that long and the receiver counts on it.
 
 The split covers the crossbar's request register towards the slices and its
 credit register towards the ports, the response return's beat and acknowledge
@@ -2167,6 +2172,8 @@ endpoints, so ``make pnr`` fails.
 Its worst paths run from a request input into the write-back buffer's
 reservations and into S1's read-part and data registers, and from a response
 queue's read pointer to the read beat output.
+The README gives the later layouts, with an allowance and an earliest arrival
+for each driving unit's tree, in which every unit meets both corners.
 
 Protocol models
 ---------------

@@ -95,9 +95,9 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 
 ## Release
 
-There is no release. Release 1.0 needs `make pnr` to pass, and the slice
-misses setup at the slow corner by 299 ps in its layout on the current RTL
-(see Layout and gate level). Every feature of the specification is built and
+There is no release. Release 1.0 needs `make pnr` to pass, which it did on
+6d3bf24 for every unit at both corners, the slice included (see Layout and gate
+level). Every feature of the specification is built and
 tested at the top level (two rules only in part, listed under known issues), and
 no test shows data corruption or a hang.
 
@@ -194,23 +194,38 @@ clock, the output must be at the driver's pin within 175 ps (150 ps for the flop
 and its inverter, 25 ps for the output buffer), the route between the two pins
 and its repeaters get the next 600 ps, and the receiving input is due at 775 ps.
 Port delays count from the clock edge at each unit's clock pin, which the top
-brings to every unit at the same time, and the driving flop is clocked only at
-the end of its own unit's tree (268 ps in the crossbar at WC). Both sides of the
-split are therefore moved by a 300 ps allowance for that tree, so the driving
-output is due 475 ps into the cycle and the receiving input 1,075 ps. For
-example, the crossbar must have `slice_req_o` at its pin by 475 ps, and each
-slice's `req_i` is due at 1,075 ps. The earliest arrival is 50 ps on both sides.
+brings to every unit at the same time, while the driving flop is clocked at the
+end of its own unit's tree. Both sides of an interface are therefore moved by
+the same allowance for the driving unit's tree, which covers the latest register
+clock of that tree at WC as laid out. The receiving flops sit at the end of the
+receiver's own tree, which adds to the time the receiver keeps. The crossbar,
+response return, registers, memory port and power-fail synchronizer have trees
+of at most 252 ps at WC and share an allowance of 300 ps. The slice's tree
+reached 653 ps in one layout and 480 ps in another, so the slice gets 700 ps.
 
-| interface | driving outputs | receiving inputs |
-|---|---|---|
-| crossbar to slice | `slice_req_valid_o`, `slice_req_o` | `req_valid_i`, `req_i` |
-| crossbar to requester port | `port_credit_o` | `credit_i` |
-| response return to requester port | `port_rd_valid_o`, `port_rd_line_o`, `port_ack_valid_o`, `port_ack_o` | `rd_line_valid_i`, `rd_line_i`, `ack_valid_i`, `ack_i` |
-| registers to requester ports and slices | `reg_cfg_o` | `reg_cfg_i` |
-| power-fail synchronizer to registers and slices | `q_o` | `power_fail_i` |
-| slice (MSHR file) to memory port | `fill_req_valid_o`, `fill_req_o` | `fill_req_valid_i`, `fill_req_i` |
-| memory port to slice | `fill_beat_o` | `fill_beat_i` |
-| memory port to registers | `err_o` | `mem_err_i` |
+For example, the crossbar must have `slice_req_o` at its pin by 475 ps (300 ps
+of tree and 175 ps), and each slice's `req_i` is due at 1,075 ps. The slice must
+have `fill_req_o` at its pin by 875 ps, and the memory port's `fill_req_i` is
+due at 1,475 ps. That leaves the memory port 1,025 ps of the period, and its own
+tree of 130 to 156 ps, for its input logic and setup.
+
+The earliest arrival on an interface is one figure for both sides, the driving
+unit's earliest register clock at BC (rounded down to 10 ps) plus 30 ps for a
+fast flop. The driver holds its output until then, and the receiver counts on it
+for hold. The BC figure is used at both corners because it is the earlier one,
+so at WC the receiving unit pads its inputs by more than the driver's WC tree
+would need.
+
+| interface | driving outputs | receiving inputs | output due | input due | earliest |
+|---|---|---|---|---|---|
+| crossbar to slice | `slice_req_valid_o`, `slice_req_o` | `req_valid_i`, `req_i` | 475 ps | 1,075 ps | 160 ps |
+| crossbar to requester port | `port_credit_o` | `credit_i` | 475 ps | 1,075 ps | 160 ps |
+| response return to requester port | `port_rd_valid_o`, `port_rd_line_o`, `port_ack_valid_o`, `port_ack_o` | `rd_line_valid_i`, `rd_line_i`, `ack_valid_i`, `ack_i` | 475 ps | 1,075 ps | 150 ps |
+| registers to requester ports and slices | `reg_cfg_o` | `reg_cfg_i` | 475 ps | 1,075 ps | 120 ps |
+| power-fail synchronizer to registers and slices | `q_o` | `power_fail_i` | 475 ps | 1,075 ps | 30 ps |
+| slice (MSHR file) to memory port | `fill_req_valid_o`, `fill_req_o` | `fill_req_valid_i`, `fill_req_i` | 875 ps | 1,475 ps | 150 ps |
+| memory port to slice | `fill_beat_o` | `fill_beat_i` | 475 ps | 1,075 ps | 90 ps |
+| memory port to registers | `err_o` | `mem_err_i` | 475 ps | 1,075 ps | 90 ps |
 
 Each driving output leaves its flop through one inverter and the output buffer.
 This was checked in the RTL, and in the routed netlists of the crossbar, the
@@ -220,38 +235,35 @@ flops and keep 40% on both sides, and `syn/hyd.sdc` lists them. The port's line
 requests and the slice's credits, read lines and acknowledges would qualify once
 they leave flops.
 
-The figures below come from `make pnr` with `PNR_CORES=3`, on 7a4b4e0 for the
-port, crossbar, response return, registers and synchronizers (run as
-`PNR_UNITS="port regs power_fail_sync"` and `PNR_UNITS="xbar rsp reset_sync"`)
-and on ad6df21 for the slice and the memory port (`PNR_UNITS="slice mem"`),
-on a machine shared with other jobs. The RTL and constraints of every unit are
-those of the current commit. Slack is given in ps, and every net is routed.
+The figures below come from `make pnr PNR_UNITS=slice PNR_CORES=3` and, at the
+same time, `make pnr PNR_UNITS="port xbar rsp mem regs reset_sync
+power_fail_sync" PNR_CORES=2`, both on 6d3bf24, whose RTL is that of bffdd21, on
+a machine shared with other jobs. Slack is given in ps and every net is routed.
+The tree columns give the earliest and latest rising clock edge at the
+registers at each corner, from `6_clock_latency_WC.rpt` and
+`6_clock_latency_BC.rpt` in each unit's reports, and the run time is the sum of
+the flow's steps.
 
-| unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | run time |
-|---|---|---|---|---|---|---|---|---|---|
-| port | 65,309 | 0 | +40 | +74 | +825 / +120 | +314 | +32 | +1,056 / +73 | 3.8 min |
-| xbar | 56,003 | 0 | +70 | +68 | +650 / +125 | +250 | +30 | +975 / +64 | 2.3 min |
-| rsp (response return) | 45,850 | 0 | +65 | +59 | +361 / +119 | +271 | +26 | +815 / +71 | 1.4 min |
-| slice | 695,504 | 0 | **-299** | +8 | +56 / +390 | +36 | +17 | +705 / +173 | 49.4 min |
-| mem | 23,727 | 0 | +140 | +52 | +1,052 / +69 | +297 | +30 | +1,171 / +42 | 0.5 min |
-| regs | 44,511 | 0 | +87 | +84 | +478 / +131 | +269 | +40 | +905 / +68 | 1.7 min |
-| reset_sync | 114 | 0 | +94 | +67 | not timed (its input is the asynchronous reset) | +178 | +19 | not timed | 0.2 min |
-| power_fail_sync | 115 | 0 | +319 | +68 | +1,247 / +38 | +403 | +19 | +1,247 / +42 | 0.2 min |
+| unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | WC tree | BC tree | run time |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| port | 56,419 | 0 | +35 | +40 | +854 / +133 | +319 | +32 | +1,078 / +73 | 123 to 279 | 74 to 161 | 1.3 min |
+| xbar | 56,343 | 0 | +58 | +69 | +655 / +125 | +243 | +31 | +974 / +64 | 223 to 252 | 134 to 155 | 1.0 min |
+| rsp (response return) | 45,639 | 0 | +65 | +64 | +358 / +121 | +268 | +28 | +813 / +72 | 210 to 239 | 123 to 144 | 1.0 min |
+| slice | 519,288 | 0 | +44 | +28 | +274 / +248 | +517 | +19 | +805 / +117 | 205 to 480 | 125 to 290 | 14.6 min |
+| mem | 24,244 | 0 | +113 | +55 | +1,025 / +64 | +285 | +33 | +1,164 / +38 | 130 to 156 | 77 to 96 | 0.7 min |
+| regs | 44,091 | 0 | +80 | +75 | +466 / +131 | +265 | +39 | +895 / +68 | 164 to 200 | 95 to 121 | 1.6 min |
+| reset_sync | 114 | 0 | +94 | +67 | not timed (its input is the asynchronous reset) | +178 | +19 | not timed | 19 to 22 | 10 to 11 | 0.1 min |
+| power_fail_sync | 115 | 0 | +326 | +68 | +1,247 / +38 | +407 | +31 | +1,247 / +42 | 18 to 21 | 9 to 11 | 0.2 min |
 
-`make pnr` fails on the slice: setup at WC misses by 299 ps, with 5,999
-failing endpoints and -285.9 ns in total. The slice's clock tree has a latency
-of 351 to 653 ps, against the 300 ps that the split budget allows for the
-driving unit's tree, so the 30 worst paths all end at the split outputs
-`fill_req_o` and `fill_req_valid_o`, which leave their flops about 620 ps into
-the cycle and are due at 475 ps. The inputs' earliest arrival of 50 ps is
-likewise far ahead of the capture flops' clocks, and the hold repair put
-chains of hold buffers into paths that the inputs share with paths between
-the slice's own flops. A path from a request buffer's valid flag to its info
-register, for example, misses by 26 ps through 45 such buffers. Hold is met
-at both corners, at WC with 8 ps, less than the 20 ps that the repair aims
-for. The budget needs each unit's own tree (or a top-level timing run), and
-the earliest input arrivals need the driving tree as well. The slice of
-b884b12 missed by 75 ps under the 40% rule on every port.
+Every unit meets both corners. The slice's worst setup paths at WC run from the
+crossbar's requests (`req_i`) into the issue stage's ordering register
+(`older_q`) of bank 1, with 44 ps to spare, and its worst hold path at BC ends
+at a data macro's write data. Hold repair inserted about 104,000 buffers in the
+slice, whose split inputs arrive 30 to 160 ps after the edge at the earliest,
+against capture clocks of 205 to 480 ps at WC. Under the earlier budget, with
+300 ps for every driving tree and 50 ps for every earliest arrival, the slice
+missed setup at WC by 299 ps at its fill request outputs (695,504 cells), and
+its hold repair slowed paths between its own flops.
 
 `make gate` on b884b12 synthesizes the reduced top (1,779,047 cells, 401,429
 flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
@@ -259,8 +271,9 @@ same `MEASURE` lines as in RTL simulation), and started from X the netlist leave
 reset with all 76 control outputs known in each of the 2,000 cycles checked.
 `make gate-units` proves the routed netlists of the units equal to their RTL at
 the reduced configuration. It passed for the six units laid out on 7a4b4e0 (the
-port in 62 s) and for the slice and the memory port laid out on ad6df21. The proof of the whole reduced top was not run again, because it was
-killed for memory at over 10 GB before.
+port in 62 s) and for the slice and the memory port laid out on ad6df21, and it
+was not run on the layouts of the table above. The proof of the whole reduced
+top was not run again, because it was killed for memory at over 10 GB before.
 
 ## Known issues
 
@@ -269,13 +282,11 @@ Each of these is open.
 - The array build misses 400 MHz by 42 ps in the synthesis estimate (`make
   synth`), on a path from a slice's write-back buffer reservation flags into
   its MSHR file's fill-pass line register. The edge build meets with 81 ps.
-- `make pnr` fails on the slice, which misses setup at WC by 299 ps (5,999
-  failing endpoints). The split budget between units allows 300 ps for the
-  driving unit's clock tree and takes the earliest input arrival as 50 ps,
-  while the slice's own tree has 351 to 653 ps of latency. Its `fill_req_o`
-  outputs therefore leave too late, and hold repair at its inputs lengthened
-  paths between its own flops. Every other unit meets both corners with every
-  net routed and no DRC violation. The reduced slice places 96 data macros,
+- The slice's clock tree allowance of 700 ps rests on two layouts, whose latest
+  register clocks at WC came 653 and 480 ps after the edge. The earliest
+  arrivals between units are BC figures and are used at WC as well, where the
+  slice's capture clocks come 205 to 480 ps after the edge, and its hold repair
+  inserted about 104,000 buffers. The reduced slice places 96 data macros,
   because each sub-bank of 64 lines takes 24 of the small macros.
 - With dirty caps of 0, 1 and 3 and unpaced narrow bursts that keep each port's
   R channel nearly always busy, hits wait one to a few hundred cycles (110
@@ -325,7 +336,8 @@ Each of these is open.
 - The top's own logic besides the synchronizers (the accept flop, the OR of the
   slices' events and the idle AND) and the top's reset tree are not laid out.
   The reset tree has a budget of 1,000 ps in the units' constraints, which no
-  layout measures.
+  layout measures, and the constraints take the clock to reach every unit's
+  clock pin at the same time, which no layout checks either.
 - `make gate` (the reduced top's netlist in one test, from X, and the proof of
   the whole top) was not run on the current RTL. The proof of the whole
   reduced top gave no answer before (killed for memory), so equivalence was
