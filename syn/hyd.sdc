@@ -76,8 +76,9 @@ set top [expr {[llength [get_ports -quiet mem_axi_rsp_i*]] > 0}]
 
 # Applies the split to whichever side of the interface this unit holds. The full
 # build tops hold neither side. The earliest arrival is one instant on both
-# sides: the driving unit's earliest tree and a fast flop. The driver holds its
-# output until then, and the receiver counts on it for hold.
+# sides, the driving unit's earliest register clock at the fast corner and a fast
+# flop. The driver holds its output until then, and the receiver counts on it for
+# hold at both corners, because every delay is longer at the slow one.
 proc split_interface {driver outputs inputs} {
   global top clock_period tree_late tree_early flop_output output_stage wire_share fast_flop
   if {$top} {
