@@ -270,10 +270,10 @@ flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
 same `MEASURE` lines as in RTL simulation), and started from X the netlist leaves
 reset with all 76 control outputs known in each of the 2,000 cycles checked.
 `make gate-units` proves the routed netlists of the units equal to their RTL at
-the reduced configuration. It passed for the six units laid out on 7a4b4e0 (the
-port in 62 s) and for the slice and the memory port laid out on ad6df21, and it
-was not run on the layouts of the table above. The proof of the whole reduced
-top was not run again, because it was killed for memory at over 10 GB before.
+the reduced configuration. It passed for every layout of the table above, run
+once on the slice's results and once on the other units' (the slice in 2.4
+minutes on three threads). The proof of the whole reduced top was not run
+again, because it was killed for memory at over 10 GB before.
 
 ## Known issues
 
