@@ -192,8 +192,8 @@ units, where the driving output leaves a flop through at most an inverter, the
 constraints split the period three ways instead. Counted from the driving flop's
 clock, the output must be at the driver's pin within 175 ps (150 ps for the flop
 and its inverter, 25 ps for the output buffer), the route between the two pins
-and its repeaters get the next 600 ps, and the receiving input is due at 775 ps.
-Port delays count from the clock edge at each unit's clock pin, which the top
+and its repeaters get the next 600 ps, and the receiving input is due 775 ps
+after the driving flop's clock. Port delays count from the clock edge at each unit's clock pin, which the top
 brings to every unit at the same time, while the driving flop is clocked at the
 end of its own unit's tree. Both sides of an interface are therefore moved by
 the same allowance for the driving unit's tree, which covers the latest register
