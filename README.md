@@ -96,7 +96,7 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 ## Release
 
 There is no release. Release 1.0 needs `make pnr` to pass, which it did on
-6d3bf24 for every unit at both corners, the slice included (see Layout and gate
+98b1512 for every unit at both corners, the slice included (see Layout and gate
 level). Every feature of the specification is built and
 tested at the top level (two rules only in part, listed under known issues), and
 no test shows data corruption or a hang.
@@ -235,10 +235,10 @@ flops and keep 40% on both sides, and `syn/hyd.sdc` lists them. The port's line
 requests and the slice's credits, read lines and acknowledges would qualify once
 they leave flops.
 
-The figures below come from `make pnr PNR_UNITS=slice PNR_CORES=3` and, at the
-same time, `make pnr PNR_UNITS="port xbar rsp mem regs reset_sync
-power_fail_sync" PNR_CORES=2`, both on 6d3bf24, whose RTL is that of bffdd21, on
-a machine shared with other jobs. Slack is given in ps and every net is routed.
+The figures below come from `make pnr PNR_CORES=3` on 98b1512, whose RTL is that
+of bffdd21, on a machine shared with other jobs. The same constraints on 6d3bf24,
+run as `make pnr PNR_UNITS=slice PNR_CORES=3` and beside it for the other units,
+gave the same netlists and figures. Slack is given in ps and every net is routed.
 The tree columns give the earliest and latest rising clock edge at the
 registers at each corner, from `6_clock_latency_WC.rpt` and
 `6_clock_latency_BC.rpt` in each unit's reports, and the run time is the sum of
@@ -246,14 +246,14 @@ the flow's steps.
 
 | unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | WC tree | BC tree | run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| port | 56,419 | 0 | +35 | +40 | +854 / +133 | +319 | +32 | +1,078 / +73 | 123 to 279 | 74 to 161 | 1.3 min |
-| xbar | 56,343 | 0 | +58 | +69 | +655 / +125 | +243 | +31 | +974 / +64 | 223 to 252 | 134 to 155 | 1.0 min |
-| rsp (response return) | 45,639 | 0 | +65 | +64 | +358 / +121 | +268 | +28 | +813 / +72 | 210 to 239 | 123 to 144 | 1.0 min |
-| slice | 519,288 | 0 | +44 | +28 | +274 / +248 | +517 | +19 | +805 / +117 | 205 to 480 | 125 to 290 | 14.6 min |
-| mem | 24,244 | 0 | +113 | +55 | +1,025 / +64 | +285 | +33 | +1,164 / +38 | 130 to 156 | 77 to 96 | 0.7 min |
-| regs | 44,091 | 0 | +80 | +75 | +466 / +131 | +265 | +39 | +895 / +68 | 164 to 200 | 95 to 121 | 1.6 min |
+| port | 56,419 | 0 | +35 | +40 | +854 / +133 | +319 | +32 | +1,078 / +73 | 123 to 279 | 74 to 161 | 1.2 min |
+| xbar | 56,343 | 0 | +58 | +69 | +655 / +125 | +243 | +31 | +974 / +64 | 223 to 252 | 134 to 155 | 0.8 min |
+| rsp (response return) | 45,639 | 0 | +65 | +64 | +358 / +121 | +268 | +28 | +813 / +72 | 210 to 239 | 123 to 144 | 0.6 min |
+| slice | 519,288 | 0 | +44 | +28 | +274 / +248 | +517 | +19 | +805 / +117 | 205 to 480 | 125 to 290 | 11.6 min |
+| mem | 24,244 | 0 | +113 | +55 | +1,025 / +64 | +285 | +33 | +1,164 / +38 | 130 to 156 | 77 to 96 | 0.5 min |
+| regs | 44,091 | 0 | +80 | +75 | +466 / +131 | +265 | +39 | +895 / +68 | 164 to 200 | 95 to 121 | 0.9 min |
 | reset_sync | 114 | 0 | +94 | +67 | not timed (its input is the asynchronous reset) | +178 | +19 | not timed | 19 to 22 | 10 to 11 | 0.1 min |
-| power_fail_sync | 115 | 0 | +326 | +68 | +1,247 / +38 | +407 | +31 | +1,247 / +42 | 18 to 21 | 9 to 11 | 0.2 min |
+| power_fail_sync | 115 | 0 | +326 | +68 | +1,247 / +38 | +407 | +31 | +1,247 / +42 | 18 to 21 | 9 to 11 | 0.1 min |
 
 Every unit meets both corners. The slice's worst setup paths at WC run from the
 crossbar's requests (`req_i`) into the issue stage's ordering register
@@ -270,9 +270,9 @@ flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
 same `MEASURE` lines as in RTL simulation), and started from X the netlist leaves
 reset with all 76 control outputs known in each of the 2,000 cycles checked.
 `make gate-units` proves the routed netlists of the units equal to their RTL at
-the reduced configuration. It passed for every layout of the table above, run
-once on the slice's results and once on the other units' (the slice in 2.4
-minutes on three threads). The proof of the whole reduced top was not run
+the reduced configuration. It passed for the layouts of 6d3bf24, run once on
+the slice's results and once on the other units' (the slice in 2.4 minutes on
+three threads). The proof of the whole reduced top was not run
 again, because it was killed for memory at over 10 GB before.
 
 ## Known issues
