@@ -33,11 +33,13 @@ reserved ways and pulse an event output when a completion can be read.
 - Separate read and write request entries per port in every bank, a read wait queue
   per bank that takes every read waiting for an MSHR, and freed MSHRs reserved for
   the oldest waiter. Service is round robin at every stage: at issue (fill passes
-  first, then each port's reads, each port's writes and the wait queue's head in
-  turn, a turn kept through array reservations while others fill in, and a fill
-  pass yielding one cycle to the turn's owner), in the slice's response queues, in the response return, which carries a
-  whole line per cycle to each port, and on R, where same-ID chains take turns at
-  line-piece boundaries.
+  first, then each port's reads and the wait queue's head in turn, with writes
+  filling in and joining the turns once pressed, a turn kept through array
+  reservations while others fill in, and a bank yielding at most once between
+  two fill passes), in the slice's response queues, in the response return,
+  which carries a whole line per cycle to each port, and on R, where same-ID
+  chains take turns at line-piece boundaries. Fill passes of MSHRs with merged
+  reads are offered first.
 - Each bank's tag RAM and data array split into two sub-banks, with array
   reservations fixed at issue and kept per sub-bank.
 - 32 MSHRs per slice with secondary-miss merge, full-line writes allocated without a
