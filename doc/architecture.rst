@@ -580,9 +580,9 @@ younger writes of the port can't keep an older one out of the turns. All three
 are registered, so a write joins the turns a cycle after one of them holds.
 
 We put reads first because only the hits have a bound under load. With every
-requester in the turns, a hit in a busy bank of the array build waited for its
-own port's older read and then for each of the eight other requesters, with
-fill passes between them. Writes still take every cycle that no read wants,
+requester in the turns, a hit in a busy bank of the array build would wait for
+its own port's older read and then for each of the eight other requesters,
+with fill passes between them. Writes still take every cycle that no read wants,
 and the bank's load leaves plenty of those below saturation. A read that waits
 for a write of its own port presses that port's writes at once, and it then
 waits for one turn of the writes for each older pending write of its port in
@@ -593,12 +593,10 @@ it.
 A write waits for the MSHR of its line when that MSHR holds reads, and reads
 of another port that miss on the line take a new MSHR as soon as the old one
 frees. A core polling an uncached line does exactly that, and with reads first
-its writes lost every such race. So in the cycle that a write's wait for its
-MSHR ends, its write requester takes the turns alone, and keeps them until its
-turn entry issues. Only such requesters are owners then, and the others fill
-in as usual. Holding the turn pointer on the write for the whole wait served
-it as well, but every hit of the bank then had only the fill-ins for as long
-as the MSHR took.
+its writes would lose every such race. So in the cycle that a write's wait
+for its MSHR ends, its write requester takes the turns alone, and keeps them
+until its turn entry issues. Only such requesters are owners then, and the
+others fill in as usual.
 
 We keep the turn through short holds because a fill pass reserves its
 sub-bank's tag RAM at S2 and data array at S3. When the owner's turn came in
@@ -608,11 +606,11 @@ another whole rotation, sometimes several in a row. For the same reason a
 fill pass yields to an owner whose turn entry is eligible. A bank yields at
 most once between two fill passes that it issues, and never in a cycle where
 the walker goes first. The yield is not given to a turn entry that may take a
-write-back entry, because the two would race for it. Yielding at most one
-cycle in a row was not enough: while both banks of a slice have a pass, the
-MSHR file offers each bank one only every other cycle, so every offer could
-be yielded for as long as the owner stayed eligible, and passes waited for
-hundreds of cycles with hits merged into their MSHRs.
+write-back entry, because the two would race for it. The limit counts passes
+rather than cycles, because while both banks of a slice have a pass the MSHR
+file offers each bank one only every other cycle, and a limit of one cycle in
+a row would let every offer be yielded for as long as the owner stays
+eligible.
 
 A request can issue in the cycle it reaches the bank, which the 10-cycle hit
 needs, and it counts as the youngest of its requester. An arriving read can
@@ -1766,12 +1764,13 @@ the worst hit counted from ARVALID. ``load_80`` runs a mixed phase (20% fresh
 lines, memory 40 to 100 cycles), a miss-heavy phase (60% fresh lines, memory
 150 cycles) and a phase where every read and write hits, with bursts of one
 to four lines. Over seeds 1 to 8 (``make test-run-load_80.SEED.gate``) the
-worst hit waited 29 to 35 cycles in the mixed phase, 26 to 38 in the
-miss-heavy phase and 22 to 24 with every access a hit on the array build, and
-31 to 40, 22 to 30 and 21 to 25 on the edge build. The edge build has the
-least margin, because its banks are the busiest and the worst hits there wait
-about 20 cycles at issue and up to 7 in the port, where line requests of
-reads and writes leave one per cycle.
+worst hit waited 28 to 36 cycles in the mixed phase, 22 to 28 in the
+miss-heavy phase and 21 to 23 with every access a hit on the array build, and
+28 to 32, 22 to 30 and 21 to 25 on the edge build. ``load_80_scattered``
+starts the load straight after full-line writes of random lines, while the
+slice may still be installing them, and its bursts start at those lines. Over
+seeds 1 to 12 (``make test-run-load_80_scattered.SEED.gate``) its worst hit
+waited 25 to 35 cycles on the array build and 26 to 37 on the edge build.
 
 In the miss-heavy phase every MSHR is busy and each freed MSHR is looked up
 again exactly once. A bank of the array build then issues about 0.4 first
@@ -1831,12 +1830,12 @@ waited up to 705 cycles in the previous design and wait 93 to 110 cycles in
 ``make test`` runs on this one (218 in the coverage build's draw), so it stays
 a known failure.
 ``dr06_small_caps_paced`` runs the same small caps under the paced
-full-width load. It gates on the array build. On the edge build every write
-at the caps is written through, and the paced load asks the one shared memory
-port for about 2.4 times the lines it carries. A read then waits at issue
-behind an older write of its own port to its line, which waits for a
-write-back entry, so hits wait up to 96 cycles in ``make test`` and the run is
-known there for its target.
+full-width load. It gates on the array build and on seed 11 of the edge
+build. On the edge build every write at the caps is written through, and the
+paced load asks the one shared memory port for about 2.4 times the lines it
+carries. A read can then wait at issue behind an older write of its own port
+to its line, which waits for an MSHR, so on seed 3 a hit waits 57 cycles in
+``make test`` and the run is known for its target.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its
