@@ -1076,10 +1076,11 @@ found.
      - serious
      - Not built. The path is older than this change. Holding such a read in
        its entry until the MSHR stops matching would end it.
-     - ``rw3_hit_behind_full_merge`` sends six reads of a line after its
-       full-line write's B with every MSHR busy, and they stay within the
-       bound (at most 39 cycles), so the path was not reproduced. Listed as
-       a known issue.
+     - ``rw3_hit_behind_full_merge`` reproduces it. Of six reads of a line
+       sent after its full-line write's B with every MSHR busy, those that
+       find its merge slots full wait in the wait queue, up to 97 cycles on
+       the array build and 117 on the edge build (seeds 1 and 2). Known, and
+       listed as a known issue.
    * - RW-4
      - The plan's MSHR offer order did not say how the sub-bank choice, the
        reads first, the three-in-a-row limit and the aged MSHRs combine. Read

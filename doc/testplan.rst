@@ -315,9 +315,10 @@ Design-review tests
        of X with their own IDs, right behind the write in every other round
        and after its B in the others. Every read of X that counts as a hit
        must return its first beat within 40 cycles. It is a known failure on
-       both builds, because the reads sent with the write wait behind it in
-       the bank while it waits for an MSHR (119 to 200 cycles). Reads sent
-       after the B stay within the bound.
+       both builds. The reads sent with the write wait behind it in the bank
+       while it waits for an MSHR. Of the reads sent after the B, those that
+       find the MSHR's merge slots full wait in the wait queue behind the
+       misses.
    * - ``uncached_write_under_polling``
      - Partition 5 without ways and a 4 KiB window of it with event 9, and a
        60-cycle memory. Port 1 keeps 4, then 8, reads of one line in flight,

@@ -114,13 +114,18 @@ measured on older RTL and not again.
 | figure | target | measured | test and target |
 |---|---|---|---|
 | first R beat of a read hit on an idle slice, after the AR handshake | 10 cycles | 10 cycles on every port, slice and bank | `idle_hit_latency`, `make test` |
-| worst hit wait under 80% random load, mixed phase (20% fresh lines, memory 40 to 100 cycles) | at most 40 cycles | 31 cycles array, 40 edge | `load_80`, `make test` |
-| worst hit wait under 80% load, miss-heavy phase (60% fresh lines, 150-cycle memory) | at most 40 cycles | 26 cycles array, 27 edge | `load_80`, `make test` |
-| worst hit wait under 80% load, every access a hit | at most 40 cycles | 22 cycles array, 24 edge | `load_80`, `make test` |
-| the same worst hits over seeds 1 to 8, mixed, miss-heavy and all-hit phase | at most 40 cycles | 29 to 35, 26 to 38 and 22 to 24 array; 31 to 40, 22 to 30 and 21 to 25 edge | `load_80`, `make test-run-load_80.SEED.gate` |
-| worst hits of the mixed and miss-heavy phase counted from ARVALID instead of the handshake | | 31 and 66 cycles array, 40 and 107 edge | `load_80`, `make test` |
-| busiest bank's issue utilization, mixed, miss-heavy and all-hit phase | | 0.50, 0.66 and 0.42 array; 0.73, 0.54 and 0.61 edge | `load_80`, `make test` |
-| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load, mixed and miss-heavy phase | at most 40 cycles | 30 and 28 array; **96** and 24 edge (known) | `dr06_small_caps_paced`, `make test` |
+| worst hit wait under 80% random load, mixed phase (20% fresh lines, memory 40 to 100 cycles) | at most 40 cycles | 29 cycles array, 30 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, miss-heavy phase (60% fresh lines, 150-cycle memory) | at most 40 cycles | 26 cycles array, 26 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, every access a hit | at most 40 cycles | 21 cycles array, 21 edge | `load_80`, `make test` |
+| the same worst hits over seeds 1 to 8, mixed, miss-heavy and all-hit phase | at most 40 cycles | 28 to 36, 22 to 28 and 21 to 23 array; 28 to 32, 22 to 30 and 21 to 25 edge | `load_80`, `make test-run-load_80.SEED.gate` |
+| worst hit wait under 80% load straight after full-line writes of random lines, bursts starting at those lines, over seeds 1 to 12 (array: 1,200 lines, 20% fresh, memory 40 to 100 cycles; edge: 800 lines, memory 20 cycles) | at most 40 cycles | 25 to 35 array, 26 to 37 edge | `load_80_scattered`, `make test-run-load_80_scattered.SEED.gate` |
+| worst hits of the mixed and miss-heavy phase counted from ARVALID instead of the handshake | | 29 and 75 cycles array, 30 and 141 edge | `load_80`, `make test` |
+| busiest bank's issue utilization, mixed, miss-heavy and all-hit phase | | 0.50, 0.67 and 0.42 array; 0.73, 0.55 and 0.61 edge | `load_80`, `make test` |
+| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load, mixed and miss-heavy phase | at most 40 cycles | 27 and 26 array (seed 1); 28 and 26 edge (seed 11), **57** and 26 edge (seed 3, known) | `dr06_small_caps_paced`, `make test` |
+| the same over seeds 1 to 4 | at most 40 cycles | 24 to 27 and 24 to 28 array; 27 to **57** and 20 to 26 edge | `dr06_small_caps_paced`, `make test-run-dr06_small_caps_paced.SEED.gate` |
+| worst hit wait of reads of a line sent with its full-line write, and after its B, every MSHR of the slice busy | at most 40 cycles | **211** and **97** array, **205** and **117** edge (known) | `rw3_hit_behind_full_merge`, `make test` |
+| B of a full-line write to a set that the other ports read back to back, while its port writes another set every 20 cycles | progress (the test allows 2,000 cycles) | 50 cycles array, 47 edge | `rw1_write_behind_set_reads`, `make test` |
+| worst B of a 16-byte write to an uncached line that another port, or its own, polls with 8 reads in flight | progress (the test allows 2,000 cycles) | 82 cycles array, 81 edge | `uncached_write_under_polling`, `make test` |
 | hit of another ARID behind a returning miss with 16 same-ID hits queued | at most one line of the chain, 13 cycles | 13 cycles | `rr1_arid_fairness`, `make test` |
 | read hit behind four writes of its own port to one busy bank | one turn per busy requester, 17 cycles | 15 cycles | `rr4_read_passes_writes`, `make test` |
 | B of a stash-window write after WLAST, no other traffic | at most 12 cycles | 6 cycles | `window_ack_latency`, `make test` |
@@ -132,8 +137,8 @@ measured on older RTL and not again.
 | read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,151 array, 2,477 edge | `hr2_mshr_reservation`, `make test` |
 | fill read of another line while 5 to 10 fills of one slice wait for write-back B's of 600 to 700 cycles, after its AR | as with nothing waiting (8 cycles) | 11 cycles | `fills_behind_many_writebacks`, `make test` |
 | fill read that waited for a write-back's B, after that B | as soon as the B returns | at most 4 cycles | `fills_behind_many_writebacks`, `make test` |
-| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 42 ps**, 1,789,034 cells, 359,394 flops | `make synth` |
-| edge build, same | 2.5 ns met | met with 81 ps to spare, 846,298 cells, 167,318 flops | `make synth` |
+| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 10 ps**, 1,791,124 cells, 359,760 flops | `make synth` |
+| edge build, same | 2.5 ns met | met with 42 ps to spare, 850,892 cells, 167,438 flops | `make synth` |
 | RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.2% of 1,819 line points, 98.9% of 2,706 branches (with the unit testbenches 98.8% of 3,076 and 98.5% of 4,614) | `make coverage` |
 | test plan cover points met | every one | 62 of 62 | `make coverage` |
 | mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
@@ -142,24 +147,24 @@ The synthesis figures are the tool's estimate after buffering. `make synth` also
 writes `units.txt` for each build, with the cells (from a second run that keeps
 every module apart), flops, macros and worst slack of every unit, by ideal
 clocks before repair, which only ranks the units. The array build's worst path
-in the estimate runs from a slice's write-back buffer reservation flags into
-its MSHR file's fill-pass line register, and the edge build's from the
-crossbar's held request into the same register. The edge build's units:
+in the estimate runs from a slice's partition dirty counters into its MSHR
+file's poison bits, and the edge build's from a slice's stash counters into a
+bank's S2 state register. The edge build's units:
 
 | unit (instances) | cells | flops | macros | worst slack before repair |
 |---|---|---|---|---|
-| requester port (3) | 182,455 | 38,823 | 24 | -631 ps |
-| request crossbar (1) | 5,594 | 2,178 | 0 | 590 ps |
-| response return (1) | 3,266 | 1,620 | 0 | 1,195 ps |
-| slice bank (4) | 228,650 | 50,360 | 448 | -1,084 ps |
-| slice MSHR file (2) | 94,780 | 14,036 | 72 | -977 ps |
-| slice response queues (2) | 111,584 | 31,740 | 0 | 53 ps |
-| slice write-back buffer (2) | 14,843 | 4,114 | 52 | -56 ps |
-| rest of the slices (2) | 127,676 | 11,149 | 0 | -846 ps |
-| memory port (1) | 38,808 | 8,381 | 0 | 143 ps |
-| registers (1) | 20,341 | 4,912 | 0 | -67 ps |
-| top (1) | 22,057 | 5 | 0 | 790 ps |
-| all | 850,054 | 167,318 | 596 | -1,084 ps |
+| requester port (3) | 181,735 | 38,823 | 24 | -591 ps |
+| request crossbar (1) | 6,739 | 2,178 | 0 | 743 ps |
+| response return (1) | 3,271 | 1,620 | 0 | 1,304 ps |
+| slice bank (4) | 227,692 | 50,471 | 448 | -1,178 ps |
+| slice MSHR file (2) | 94,738 | 14,044 | 72 | -896 ps |
+| slice response queues (2) | 111,638 | 31,740 | 0 | 96 ps |
+| slice write-back buffer (2) | 16,581 | 4,115 | 52 | -34 ps |
+| rest of the slices (2) | 123,796 | 11,149 | 0 | -532 ps |
+| memory port (1) | 38,601 | 8,381 | 0 | 79 ps |
+| registers (1) | 20,466 | 4,912 | 0 | 28 ps |
+| top (1) | 18,170 | 5 | 0 | 799 ps |
+| all | 843,427 | 167,438 | 596 | -1,178 ps |
 
 `.ci/run` in a clean clone of 7d78275 gave: lint 4 passed; test on the array
 build 240 passed (unit testbenches included); test on the edge build 129
@@ -281,9 +286,12 @@ again, because it was killed for memory at over 10 GB before.
 
 Each of these is open.
 
-- The array build misses 400 MHz by 42 ps in the synthesis estimate (`make
-  synth`), on a path from a slice's write-back buffer reservation flags into
-  its MSHR file's fill-pass line register. The edge build meets with 81 ps.
+- The array build misses 400 MHz by 10 ps in the synthesis estimate (`make
+  synth`), on a path from a slice's partition dirty counters into its MSHR
+  file's poison bits. Runs of the estimate on nearly the same RTL put the
+  worst path elsewhere in the slice (stash counters into the S2 state
+  register, 60 ps) so the figure moves by tens of ps between netlists. The
+  edge build meets with 42 ps.
 - The slice's clock tree allowance of 700 ps rests on two layouts, whose latest
   register clocks at WC came 653 and 480 ps after the edge. The earliest
   arrivals between units are BC figures and are used at WC as well, where the
@@ -295,29 +303,39 @@ Each of these is open.
   array and 93 edge in `make test`, 218 in the coverage build's draw,
   `dr06_small_caps`, known). A narrow piece holds R for
   up to 64 beats, and the bound assumes the paced full-width load.
-- `dr06_small_caps_paced` misses the 40-cycle bound on the edge build (96
-  cycles in `make test`, known for that miss only). With caps 0, 1 and 3 every
+- `dr06_small_caps_paced` misses the 40-cycle bound on the edge build on
+  seeds 1 and 3 (42 and 57 cycles in the mixed phase, seed 3 listed as known
+  for that miss only; seeds 2, 4 and 11 meet it). With caps 0, 1 and 3 every
   write is written through, and the paced 80% load asks the one shared memory
   port for about 2.4 times the lines it carries. A read then waits at issue
-  behind an older write of its own port to its line, which waits for a
-  write-back entry. Letting the read pass such a write was reviewed and not
-  built (TR-12 and TR-13 in `doc/design_review.rst`). The array build meets
-  the bound in this test.
+  behind an older write of its own port to its line, which waits for an
+  MSHR. Letting the read pass such a write was reviewed and not built (TR-12
+  and TR-13 in `doc/design_review.rst`). The array build meets the bound in
+  this test.
+- A read sent right behind a full-line write of its own port to its line
+  waits for that write, and while every MSHR of the slice is busy the write
+  waits for one, so such reads, which count as hits, wait up to 211 cycles in
+  `rw3_hit_behind_full_merge` (known). In the same test, reads of a line whose
+  full-line write has its B but not yet its fill pass find the MSHR's merge
+  slots full and wait in the wait queue behind the bank's
+  misses, up to 117 cycles (RW-3 in `doc/design_review.rst`). Holding such a
+  read in its entry until the MSHR's pass was proposed and not built.
 - A steady pattern of partial writes in a fill pass's sub-bank can keep the
-  pass from issuing while the writes go on (TR-8), and a write that waits for
-  the MSHR of its line can lose every round to reads of another port that
-  miss on the line again after each fill pass (TR-12). Both were found by
-  reasoning; neither was reproduced (`uncached_write_under_polling` passes),
-  and the rule proposed for TR-8 was not built because its review found it
-  wrong.
-- The edge build meets the 40-cycle hit bound under the paced load with
-  little margin: the worst hit over eight seeds of `load_80` waited 40 cycles
-  in the mixed phase (seed 1), because its banks issue in about 0.72 of their
-  cycles.
+  pass from issuing while the writes go on (TR-8). It was found by reasoning
+  and not reproduced, and the rule proposed for it was not built because its
+  review found it wrong. A write that waits for the MSHR of its line takes
+  the turns alone as that MSHR frees, which ends the race of TR-12 at issue
+  (`uncached_write_under_polling`, worst B 82 cycles), but a fill-in can
+  still give a read of the line the cycle when the write is held by its
+  sub-bank's reservations.
+- Writes have no bound under load. A write joins the turns once its
+  requester's oldest pending entry has waited 32 cycles, so under a steady
+  stream of reads it issues about one rotation later, and `rw1_write_behind_set_reads`
+  is the only directed case (B after 50 cycles).
 - The Murphi pipeline model still has a single rotation at issue with fill
-  passes always first. The turn owner, the fill-in rotation and the fill
-  pass's yield are not modelled, and `make model` was not run after the
-  change.
+  passes always first. Reads ahead of writes, the turn owner, the fill-in
+  rotation, the released writes' turns and the fill pass's yield are not
+  modelled, and `make model` was not run after the changes.
 - Turns on R are taken by same-ID chains. An ARID whose reads have all drained
   and that reads again starts a new chain, which may take a slot ahead of a
   waiting chain, so the bound is one piece per other chain rather than per
