@@ -16,3 +16,11 @@ hyd-gatesyn:
 	set -o pipefail; $(TIME_CMD) gatesyn --run-record $(REPORTS_DIR)/1_2_yosys.run.json --orfs 2>&1 | \
 	  tee $(LOG_DIR)/1_2_yosys.log
 	cp $(SDC_FILE) $(RESULTS_DIR)/1_2_yosys.sdc
+
+# Clock tree skew
+# laypnr's tree builder spends skew on data paths unless -max_skew bounds it. In the
+# slice that left register clocks from about 240 to 620 ps after the edge, and hold
+# repair padded the split inputs up to the latest of them, which cost the same
+# inputs' setup paths into the issue stage up to 66 ps. A bound of 150 ps keeps
+# the tree within 370 to 480 ps there.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 150
