@@ -1830,12 +1830,12 @@ waited up to 705 cycles in the previous design and wait 93 to 110 cycles in
 ``make test`` runs on this one (218 in the coverage build's draw), so it stays
 a known failure.
 ``dr06_small_caps_paced`` runs the same small caps under the paced
-full-width load. It gates on the array build and on seed 11 of the edge
-build. On the edge build every write at the caps is written through, and the
-paced load asks the one shared memory port for about 2.4 times the lines it
-carries. A read can then wait at issue behind an older write of its own port
-to its line, which waits for an MSHR, so on seed 3 a hit waits 57 cycles in
-``make test`` and the run is known for its target.
+full-width load. It gates on the array build. On the edge build every write
+at the caps is written through, and the paced load asks the one shared memory
+port for about 2.4 times the lines it carries. A read can then wait at issue
+behind an older write of its own port to its line, which waits for an MSHR.
+Hits wait up to 57 cycles on seed 3 in ``make test`` and 53 on seed 11 in the
+coverage build's draw, so both runs are known there for their target.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its

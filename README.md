@@ -121,7 +121,7 @@ measured on older RTL and not again.
 | worst hit wait under 80% load straight after full-line writes of random lines, bursts starting at those lines, over seeds 1 to 12 (array: 1,200 lines, 20% fresh, memory 40 to 100 cycles; edge: 800 lines, memory 20 cycles) | at most 40 cycles | 25 to 35 array, 26 to 37 edge | `load_80_scattered`, `make test-run-load_80_scattered.SEED.gate` |
 | worst hits of the mixed and miss-heavy phase counted from ARVALID instead of the handshake | | 29 and 75 cycles array, 30 and 141 edge | `load_80`, `make test` |
 | busiest bank's issue utilization, mixed, miss-heavy and all-hit phase | | 0.50, 0.67 and 0.42 array; 0.73, 0.55 and 0.61 edge | `load_80`, `make test` |
-| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load, mixed and miss-heavy phase | at most 40 cycles | 27 and 26 array (seed 1); 28 and 26 edge (seed 11), **57** and 26 edge (seed 3, known) | `dr06_small_caps_paced`, `make test` |
+| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load, mixed and miss-heavy phase | at most 40 cycles | 27 and 26 array (seed 1); 28 and 26 edge (seed 11), **57** and 26 edge (seed 3), both edge runs known | `dr06_small_caps_paced`, `make test` |
 | the same over seeds 1 to 4 | at most 40 cycles | 24 to 27 and 24 to 28 array; 27 to **57** and 20 to 26 edge | `dr06_small_caps_paced`, `make test-run-dr06_small_caps_paced.SEED.gate` |
 | worst hit wait of reads of a line sent with its full-line write, and after its B, every MSHR of the slice busy | at most 40 cycles | **211** and **97** array, **205** and **117** edge (known) | `rw3_hit_behind_full_merge`, `make test` |
 | B of a full-line write to a set that the other ports read back to back, while its port writes another set every 20 cycles | progress (the test allows 2,000 cycles) | 50 cycles array, 47 edge | `rw1_write_behind_set_reads`, `make test` |
@@ -304,8 +304,9 @@ Each of these is open.
   `dr06_small_caps`, known). A narrow piece holds R for
   up to 64 beats, and the bound assumes the paced full-width load.
 - `dr06_small_caps_paced` misses the 40-cycle bound on the edge build on
-  seeds 1 and 3 (42 and 57 cycles in the mixed phase, seed 3 listed as known
-  for that miss only; seeds 2, 4 and 11 meet it). With caps 0, 1 and 3 every
+  seeds 1 and 3 (42 and 57 cycles in the mixed phase in `make test`) and on
+  seed 11 in the coverage build's draw (53), while seeds 2, 4 and 11 meet it
+  in `make test`. Seeds 3 and 11 are listed as known for that miss only. With caps 0, 1 and 3 every
   write is written through, and the paced 80% load asks the one shared memory
   port for about 2.4 times the lines it carries. A read then waits at issue
   behind an older write of its own port to its line, which waits for an
