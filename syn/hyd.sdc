@@ -44,16 +44,20 @@ set fast_flop 30         ;# ASAP7 flop at the fast corner with the least load
 
 # Clock tree of each driving unit, as laid out
 # The late figure covers the latest register clock at the slow corner, and the
-# early figure the earliest one at the fast corner, rounded down to 10 ps. The
-# crossbar (252 ps), the response return (239 ps), the registers (200 ps), the
-# memory port (156 ps) and the power-fail synchronizer (21 ps) share one late
-# allowance of 300 ps. The slice's tree reached 653 ps in one layout and 480 ps
-# in another, so it gets 700 ps. For the slice's fill requests the output is then
-# due at 875 ps and the memory port's input at 1,475 ps, which leaves the memory
-# port 1,025 ps and its own tree for its input logic and setup.
+# early figure the earliest one at the fast corner, rounded down to 10 ps, of
+# the layouts before the tree's skew was bounded. The crossbar (252 ps), the
+# response return (239 ps), the registers (200 ps), the memory port (156 ps) and
+# the power-fail synchronizer (21 ps) share one late allowance of 300 ps. The
+# slice's tree reached 653 ps in one layout and 480 ps in another, so it gets
+# 700 ps. For the slice's fill requests the output is then due at 875 ps and the
+# memory port's input at 1,475 ps, which leaves the memory port 1,025 ps and its
+# own tree for its input logic and setup.
 # At the fast corner the earliest register clocks were 133 ps in the crossbar,
 # 123 ps in the response return, 94 ps in the registers, 69 ps in the memory
-# port, 9 ps in the power-fail synchronizer and 125 ps in the slice.
+# port, 9 ps in the power-fail synchronizer and 125 ps in the slice. With the
+# skew bounded the crossbar, the response return and the registers come in
+# earlier (118, 104 and 81 ps). Each of them still holds its split outputs until
+# the earliest arrival, because its own hold check at those outputs times it.
 array set tree_late {
   xbar 300
   rsp 300

@@ -97,11 +97,12 @@ from `dv/unit/run.sh`, which takes its runs from `dv/unit/runs.txt`.
 
 ## Release
 
-There is no release. Release 1.0 needs `make pnr` to pass, which it did on
-98b1512 for every unit at both corners, the slice included (see Layout and gate
-level). Every feature of the specification is built and
-tested at the top level (two rules only in part, listed under known issues), and
-no test shows data corruption or a hang.
+There is no release. `make pnr` passes for every unit at both corners on the
+current RTL (see Layout and gate level), and every feature of the specification
+is built and tested at the top level (two rules only in part, listed under known
+issues), with no test showing data corruption or a hang. The array build misses
+400 MHz by 10 ps in the synthesis estimate, and hits wait past the 40-cycle
+bound in `rw3_hit_behind_full_merge` and `dr06_small_caps_paced` (known issues).
 
 ## Measured results
 
@@ -242,44 +243,46 @@ flops and keep 40% on both sides, and `syn/hyd.sdc` lists them. The port's line
 requests and the slice's credits, read lines and acknowledges would qualify once
 they leave flops.
 
-The figures below come from `make pnr PNR_CORES=3` on 98b1512, whose RTL is that
-of bffdd21, on a machine shared with other jobs. The same constraints on 6d3bf24,
-run as `make pnr PNR_UNITS=slice PNR_CORES=3` and beside it for the other units,
-gave the same netlists and figures. Slack is given in ps and every net is routed.
-The tree columns give the earliest and latest rising clock edge at the
-registers at each corner, from `6_clock_latency_WC.rpt` and
-`6_clock_latency_BC.rpt` in each unit's reports, and the run time is the sum of
-the flow's steps.
+The figures below come from `make pnr PNR_CORES=4` on bf5ae63, whose RTL and
+constraints are those of the current commit, on a machine shared with other jobs. Slack is
+given in ps and every net is routed. The tree columns give the earliest and
+latest rising clock edge at the registers at each corner, from
+`6_clock_latency_WC.rpt` and `6_clock_latency_BC.rpt` in each unit's reports,
+and the run time is the sum of the flow's steps.
 
 | unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | WC tree | BC tree | run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| port | 56,419 | 0 | +35 | +40 | +854 / +133 | +319 | +32 | +1,078 / +73 | 123 to 279 | 74 to 161 | 1.2 min |
-| xbar | 56,343 | 0 | +58 | +69 | +655 / +125 | +243 | +31 | +974 / +64 | 223 to 252 | 134 to 155 | 0.8 min |
-| rsp (response return) | 45,639 | 0 | +65 | +64 | +358 / +121 | +268 | +28 | +813 / +72 | 210 to 239 | 123 to 144 | 0.6 min |
-| slice | 519,288 | 0 | +44 | +28 | +274 / +248 | +517 | +19 | +805 / +117 | 205 to 480 | 125 to 290 | 11.6 min |
-| mem | 24,244 | 0 | +113 | +55 | +1,025 / +64 | +285 | +33 | +1,164 / +38 | 130 to 156 | 77 to 96 | 0.5 min |
-| regs | 44,091 | 0 | +80 | +75 | +466 / +131 | +265 | +39 | +895 / +68 | 164 to 200 | 95 to 121 | 0.9 min |
+| port | 51,713 | 0 | +135 | +43 | +816 / +90 | +407 | +26 | +1,060 / +58 | 135 to 241 | 84 to 136 | 2.1 min |
+| xbar | 54,487 | 0 | +42 | +45 | +999 / +93 | +247 | +18 | +1,130 / +65 | 225 to 264 | 118 to 161 | 0.9 min |
+| rsp (response return) | 44,896 | 0 | +7 | +86 | +647 / +100 | +258 | +9 | +965 / +56 | 169 to 225 | 104 to 149 | 1.1 min |
+| slice | 515,353 | 0 | +55 | +45 | +391 / +221 | +494 | +22 | +897 / +84 | 286 to 447 | 190 to 278 | 13.0 min |
+| mem | 23,342 | 0 | +134 | +32 | +1,039 / +61 | +299 | +30 | +1,167 / +44 | 106 to 187 | 61 to 105 | 0.4 min |
+| regs | 43,660 | 0 | +99 | +48 | +683 / +52 | +273 | +30 | +991 / +34 | 144 to 226 | 81 to 123 | 0.9 min |
 | reset_sync | 114 | 0 | +94 | +67 | not timed (its input is the asynchronous reset) | +178 | +19 | not timed | 19 to 22 | 10 to 11 | 0.1 min |
 | power_fail_sync | 115 | 0 | +326 | +68 | +1,247 / +38 | +407 | +31 | +1,247 / +42 | 18 to 21 | 9 to 11 | 0.1 min |
 
-Every unit meets both corners. The slice's worst setup paths at WC run from the
-crossbar's requests (`req_i`) into the issue stage's ordering register
-(`older_q`) of bank 1, with 44 ps to spare, and its worst hold path at BC ends
-at a data macro's write data. Hold repair inserted about 104,000 buffers in the
-slice, whose split inputs arrive 30 to 160 ps after the edge at the earliest,
-against capture clocks of 205 to 480 ps at WC. Under the earlier budget, with
-300 ps for every driving tree and 50 ps for every earliest arrival, the slice
-missed setup at WC by 299 ps at its fill request outputs (695,504 cells), and
-its hold repair slowed paths between its own flops.
+Every unit meets both corners. The clock tree builder may skew register clocks
+on purpose to help data paths, and the layout bounds that skew to 150 ps (see
+`tools/README.rst`). Without the bound the slice's register clocks spread from
+about 240 to 620 ps at WC, its hold repair padded the split inputs up to the
+latest of them, and those pads cost the inputs' setup paths into the issue
+stage up to 66 ps on this RTL. With it the slice's worst setup path at WC runs
+from the crossbar's requests (`req_i`) into the issue stage's ordering
+register (`older_q`) with 55 ps to spare, and hold repair inserted about 84,000
+buffers. The response return's worst setup path is its read-ready feedthrough
+(`slice_rd_valid_i` to `slice_rd_ready_o`), which keeps 40% of the period on
+both sides, with 7 ps to spare. With the bound the earliest register clocks at
+BC of the crossbar (118 ps), the response return (104 ps) and the registers
+(81 ps) fall below the early figures of `syn/hyd.sdc` taken from earlier
+layouts, and each of them holds its split outputs until the earliest arrival
+all the same, because its own hold check at those outputs is met.
 
 `make gate` on b884b12 synthesizes the reduced top (1,779,047 cells, 401,429
 flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
 same `MEASURE` lines as in RTL simulation), and started from X the netlist leaves
 reset with all 76 control outputs known in each of the 2,000 cycles checked.
 `make gate-units` proves the routed netlists of the units equal to their RTL at
-the reduced configuration. It passed for the layouts of 6d3bf24, run once on
-the slice's results and once on the other units' (the slice in 2.4 minutes on
-three threads). The proof of the whole reduced top was not run
+the reduced configuration. It passed for the layouts in the table above. The proof of the whole reduced top was not run
 again, because it was killed for memory at over 10 GB before.
 
 ## Known issues
