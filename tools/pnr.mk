@@ -21,6 +21,6 @@ hyd-gatesyn:
 # laypnr's tree builder spends skew on data paths unless -max_skew bounds it. In the
 # slice that left register clocks from about 240 to 620 ps after the edge, and hold
 # repair padded the split inputs up to the latest of them, which cost the same
-# inputs' setup paths into the issue stage up to 66 ps. A bound of 150 ps keeps
-# the tree within 370 to 480 ps there.
+# inputs' setup paths into the issue stage up to 66 ps. With a bound of 150 ps
+# the slice's register clocks came within 286 to 447 ps at the slow corner.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 150
