@@ -1826,8 +1826,8 @@ LLC design review). We therefore changed the service at every stage together.
 ``dr06_small_caps`` is not run at the paced load of the bound. Its unpaced
 narrow and FIXED bursts keep each port's R channel about 97% busy, and a
 narrow piece holds R for up to 64 beats where the bound assumes two. Its hits
-waited up to 705 cycles in the previous design and wait 93 to 110 cycles in
-``make test`` runs on this one (218 in the coverage build's draw), so it stays
+waited up to 705 cycles in the previous design and wait 82 to 99 cycles in
+``make test`` runs on this one (154 in the coverage build's draw), so it stays
 a known failure.
 ``dr06_small_caps_paced`` runs the same small caps under the paced
 full-width load. It gates on the array build. On the edge build every write

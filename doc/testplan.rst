@@ -162,8 +162,8 @@ Design-review tests
        through, CNT_DIRTY stays 0, and hit waits stay within the bound. It is
        a known failure. Its unpaced narrow bursts keep R busy, and a narrow
        piece holds R for up to 64 beats, beyond the paced full-width load of
-       the bound, so hits wait one to a few hundred cycles (93 to 110 in
-       ``make test`` runs, 218 in the coverage build's draw).
+       the bound, so hits wait one to a few hundred cycles (82 to 99 in
+       ``make test`` runs, 154 in the coverage build's draw).
    * - ``dr06_small_caps_paced``
      - Caps of 0, 1 and 3 for partitions 1 to 3, given to 4 KiB pages in
        turn, under the paced 80% load of ``load_80``: a mixed phase of 6,000

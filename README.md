@@ -295,22 +295,24 @@ Each of these is open.
   worst path elsewhere in the slice (stash counters into the S2 state
   register, 60 ps) so the figure moves by tens of ps between netlists. The
   edge build meets with 42 ps.
-- The slice's clock tree allowance of 700 ps rests on two layouts, whose latest
-  register clocks at WC came 653 and 480 ps after the edge. The earliest
-  arrivals between units are BC figures and are used at WC as well, where the
-  slice's capture clocks come 205 to 480 ps after the edge, and its hold repair
-  inserted about 104,000 buffers. The reduced slice places 96 data macros,
-  because each sub-bank of 64 lines takes 24 of the small macros.
+- The slice's clock tree allowance of 700 ps rests on three layouts, whose
+  latest register clocks at WC came 653, 480 and (with the skew bounded) 447 ps
+  after the edge. The earliest arrivals between units are BC figures and are
+  used at WC as well, where the slice's capture clocks come 286 to 447 ps after
+  the edge, and its hold repair inserted about 84,000 buffers. The slice's
+  setup margin depends on the tree: the same RTL failed WC setup by 66 ps
+  without the skew bound. The reduced slice places 96 data macros, because
+  each sub-bank of 64 lines takes 24 of the small macros.
 - With dirty caps of 0, 1 and 3 and unpaced narrow bursts that keep each port's
-  R channel nearly always busy, hits wait one to a few hundred cycles (110
-  array and 93 edge in `make test`, 218 in the coverage build's draw,
+  R channel nearly always busy, hits wait one to a few hundred cycles (99
+  array and 82 edge in `make test`, 154 in the coverage build's draw,
   `dr06_small_caps`, known). A narrow piece holds R for
   up to 64 beats, and the bound assumes the paced full-width load.
 - `dr06_small_caps_paced` misses the 40-cycle bound on the edge build on
   seeds 1 and 3 (42 and 57 cycles in the mixed phase in `make test`) and on
   seed 11 in the coverage build's draw (53), while seeds 2, 4 and 11 meet it
-  in `make test`. Seeds 3 and 11 are listed as known for that miss only. With caps 0, 1 and 3 every
-  write is written through, and the paced 80% load asks the one shared memory
+  in `make test`. Seeds 3 and 11 are listed as known for that miss only. With
+  caps 0, 1 and 3 every write is written through, and the paced 80% load asks the one shared memory
   port for about 2.4 times the lines it carries. A read then waits at issue
   behind an older write of its own port to its line, which waits for an
   MSHR. Letting the read pass such a write was reviewed and not built (TR-12
