@@ -723,12 +723,15 @@ kind and sub-bank would find its cycles free, so the check adds no logic
 behind the issue choice.
 
 Passes of one sub-bank must be three cycles apart (the tag write at S2 and
-the install at S3), and while both banks have a pass ready the MSHR file
-offers each bank one only every other cycle. An offer in the sub-bank of the
-bank's previous pass would then always be turned down. The MSHR file
-therefore offers each bank's next fill pass in the sub-bank that its last two
-passes leave free, and falls back to the other sub-bank only when no pass of
-a free one is complete (``hyd_mshr_file``).
+the install at S3), and the MSHR file offers a bank a pass at most every other
+cycle, because it makes no offer to a bank in the cycle that the bank decides
+on its last one. This keeps the issue decision off the path of the next offer.
+An offer in the sub-bank of the bank's previous pass would then always be
+turned down, so the MSHR file offers each bank's next fill pass in the
+sub-bank that the pass issued a cycle before leaves free, and falls back to
+the other sub-bank only when no pass of a free one is complete
+(``hyd_mshr_file``). While both banks have a pass ready, the offers alternate
+between them.
 
 Fill passes, walker visits and writes that may be written through reserve a
 write-back buffer entry at issue. A write reserves one during a FLUSH_ALL,
