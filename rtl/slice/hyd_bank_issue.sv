@@ -717,12 +717,11 @@ module hyd_bank_issue
   assign grant = owner_ready ? owner : fill_in_grant;
 
   // A fill pass yields to an owner whose turn entry is eligible, at most once
-  // between two passes of the bank. The limit counts passes, because with
-  // both banks busy the MSHR file offers a bank a pass only every other cycle.
-  // An entry that may take a write-back entry gets no yield, because the two
-  // would race for it. The yield selects between the
-  // pass's line and the picked line, which comes later, so the path to the
-  // tag RAM address gains no gate.
+  // between two passes of the bank. The limit counts passes, because the MSHR
+  // file offers a bank a pass at most every other cycle. An entry that may
+  // take a write-back entry gets no yield, because the two would race for it.
+  // The yield selects between the pass's line and the picked line, which comes
+  // later, so the path to the tag RAM address gains no gate.
   always_comb begin
     owner_light = owner[HeadRequester] && eligible[HeadSlot];
     for (int unsigned i = 0; i < NumEntries; i++) begin

@@ -244,7 +244,7 @@ requests and the slice's credits, read lines and acknowledges would qualify once
 they leave flops.
 
 The figures below come from `make pnr PNR_CORES=4` on bf5ae63, whose RTL and
-constraints are those of the current commit, on a machine shared with other jobs. Slack is
+constraints differ from the current commit's in comments only, on a machine shared with other jobs. Slack is
 given in ps and every net is routed. The tree columns give the earliest and
 latest rising clock edge at the registers at each corner, from
 `6_clock_latency_WC.rpt` and `6_clock_latency_BC.rpt` in each unit's reports,
