@@ -107,10 +107,10 @@ bound in `rw3_hit_behind_full_merge` and `dr06_small_caps_paced` (known issues).
 ## Measured results
 
 Each figure comes from the make target in the last column (for tests, the test's
-`MEASURE` lines). Test figures come from `.ci/run` in a clean clone of b3759bc
-and coverage from `.ci/run` in a clean clone of 7d78275, both with the RTL of
-the current commit. Rows marked with another commit were
-measured on older RTL and not again.
+`MEASURE` lines). Test and coverage figures come from `.ci/run` in a clean
+clone of 21ac950, whose RTL differs from the current commit's in comments only,
+and the figures over several seeds from the make targets named, run on the same
+RTL. Rows marked with another commit were measured on older RTL and not again.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
@@ -140,7 +140,7 @@ measured on older RTL and not again.
 | fill read that waited for a write-back's B, after that B | as soon as the B returns | at most 4 cycles | `fills_behind_many_writebacks`, `make test` |
 | array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 10 ps**, 1,791,124 cells, 359,760 flops | `make synth` |
 | edge build, same | 2.5 ns met | met with 42 ps to spare, 850,892 cells, 167,438 flops | `make synth` |
-| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 99.2% of 1,819 line points, 98.9% of 2,706 branches (with the unit testbenches 98.8% of 3,076 and 98.5% of 4,614) | `make coverage` |
+| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.7% of 1,862 line points, 98.3% of 2,744 branches (with the unit testbenches 98.2% of 3,162 and 97.8% of 4,690) | `make coverage` |
 | test plan cover points met | every one | 62 of 62 | `make coverage` |
 | mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
 
@@ -167,15 +167,17 @@ bank's S2 state register. The edge build's units:
 | top (1) | 18,170 | 5 | 0 | 799 ps |
 | all | 843,427 | 167,438 | 596 | -1,178 ps |
 
-`.ci/run` in a clean clone of 7d78275 gave: lint 4 passed; test on the array
-build 240 passed (unit testbenches included); test on the edge build 129
-passed; elab 3 passed; formal 20 passed; coverage 372 passed, with 99.2% of
-1,819 line points and 98.9% of 2,706 branches hit by the top-level tests of
-both builds and 62 of 62 cover points met; mutants 30 passed. In all 798
-passed and 0 failed, and the runs listed as known (`dr06_small_caps` on both
-builds and `dr06_small_caps_paced` on the edge build) failed on their target
-only. The later commits change documents and remove two blank lines from the
-issue stage.
+`.ci/run` in a clean clone of 21ac950 gave: lint 4 passed; test on the array
+build 246 passed (unit testbenches included); test on the edge build 136
+passed; elab 3 passed; formal 20 passed; coverage 385 passed, with 98.7% of
+1,862 line points and 98.3% of 2,744 branches hit by the top-level tests of
+both builds and 62 of 62 cover points met; mutants 30 passed (25 killed, 4
+proved equivalent, 1 waived). In all 824 passed and 0 failed in 30 minutes. The
+runs listed as known failed on their targets only: `dr06_small_caps` on both
+builds, `rw3_hit_behind_full_merge` on both builds, and `dr06_small_caps_paced`
+on the edge build (seed 3 in the test step, seed 11 in the coverage step's
+draw, each passing in the other step). The later commits change comments and
+documents.
 
 ## Layout and gate level
 
