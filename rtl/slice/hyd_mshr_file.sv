@@ -253,8 +253,8 @@ module hyd_mshr_file
   end
 
   // MSHRs with merged reads are offered first, because the reads wait for the
-  // pass. They take turns with the MSHRs that have waited AgeLimit offers,
-  // after the sub-bank choice. After ReadStreak offers in a row to MSHRs with
+  // pass. They take turns with the MSHRs that have been candidates of the
+  // sub-bank choice for AgeLimit cycles in a row. After ReadStreak offers in a row to MSHRs with
   // reads a bank's offers follow the rotation alone until one goes to an MSHR
   // without reads, so passes of full-line writes are not held back for good.
   // Offers that the bank turns down or yields count as well.
