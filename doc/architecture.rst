@@ -987,7 +987,8 @@ one. The offer order is settled in three steps:
 #. Among those, MSHRs with merged reads and MSHRs that have been candidates
    of step 1 for 16 cycles in a row go first, in round-robin order, because
    the reads wait for the pass. A read that merges into the MSHR of a
-   full-line write counts as a hit.
+   full-line write counts as a hit once the write's B came before its AR
+   handshake.
 #. After three offers in a row to MSHRs with reads, the bank's offers leave
    the reads out of step 2 until one goes to an MSHR without reads, so the
    full-line writes still get their passes.

@@ -1075,11 +1075,11 @@ read, and writes alike, with n, the address and the ID drawn at random. At
 80% load a port therefore offers a read of n lines 2.5 n cycles after the
 previous one, so a burst of lines never arrives faster than the channel's
 80%. The offer time is when the burst is presented, and the wait for
-AWREADY or ARREADY does not move the next offer. A read counts as a hit when no fill read of its line
-is outstanding at its AR handshake and none is issued before its first R beat.
-A read is not counted while another port has a write of its line in flight,
-that is, when the write's AW handshake comes before the read's first R beat
-and its B after the read's AR handshake.
+AWREADY or ARREADY does not move the next offer. A read counts as a hit when
+no fill read of its line is outstanding at its AR handshake and none is issued
+before its first R beat. A read is not counted while a write of its line is in
+flight, that is, when the write's AW handshake comes before the read's first R
+beat and its B after the read's AR handshake.
 
 For the completion-queue target, each of the 24 queues is a 4 KiB window of
 one partition in a page color of its own, with two stash ways and a stash
