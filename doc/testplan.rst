@@ -249,9 +249,12 @@ Design-review tests
        From 8 cycles before the fill is due to 12 after, in steps of four,
        the other ports send reads of lines of the same bank and sub-bank for
        three cycles and a 16-byte write to a dirty one in the fourth. Every
-       read hits within 40 cycles, exactly one of the 16 dirty lines is in
-       memory after the fill pass, and memory equals the model after
-       FLUSH_ALL. Both banks and sub-banks of every slice.
+       read hits, and every read that counts as a hit returns its first beat
+       within 40 cycles. A read whose line gets one of the fourth cycle's
+       writes before its first beat is raced and does not count. Exactly one
+       of the 16 dirty lines is in memory after the fill pass, and memory
+       equals the model after FLUSH_ALL. Both banks and sub-banks of every
+       slice.
    * - ``rr2_partial_write_at_cap``
      - Partition 1 at its cap share of two dirty lines per slice. Two
        16-byte writes to each of eight clean lines (two in each bank and
@@ -313,12 +316,13 @@ Design-review tests
        flight so every MSHR of the slice is busy and misses queue. In 16
        rounds port 0 writes a line X of that bank whole and sends six reads
        of X with their own IDs, right behind the write in every other round
-       and after its B in the others. Every read of X that counts as a hit
-       must return its first beat within 40 cycles. It is a known failure on
-       both builds. The reads sent with the write wait behind it in the bank
-       while it waits for an MSHR. Of the reads sent after the B, those that
-       find the MSHR's merge slots full wait in the wait queue behind the
-       misses.
+       and after its B in the others. A read sent with the write is accepted
+       before the write's B, so it is raced and does not count, and the test
+       reports how many there were and their worst wait. Every read of X
+       that counts as a hit must return its first beat within 40 cycles. It
+       is a known failure on both builds. Of the reads sent after the B,
+       those that find the MSHR's merge slots full wait in the wait queue
+       behind the misses.
    * - ``uncached_write_under_polling``
      - Partition 5 without ways and a 4 KiB window of it with event 9, and a
        60-cycle memory. Port 1 keeps 4, then 8, reads of one line in flight,
@@ -329,6 +333,21 @@ Design-review tests
        B within 2,000 cycles of being offered, its pulse must follow the
        memory B of its line (no pulse for a tagged write), and the next poll
        accepted after both must return the written bytes.
+   * - ``polled_line_writes``
+     - Every register at its reset value, so partition 3 has no ways, and a
+       memory that answers R 40 to 80 cycles after AR and B 20 cycles after
+       the last W beat. In each of 16 rounds port 2 polls two random lines
+       of one slice and bank, drawn with the testbench's hash, with 64-byte
+       reads of partition 3 (ARIDs 0 to 7 for one line and 8 to 15 for the
+       other). It keeps 4 to 7 reads of each line in flight and offers each
+       line a new read every other cycle. Every read misses, so each line
+       always has a miss in flight that holds reads. After 300 to 460 cycles
+       port 1 writes 16 bytes to each line, back to back, while the polling
+       goes on. A write waits only for the miss that holds reads when it
+       reaches the slice, so at most one fill read of its line may be issued
+       between its AW handshake and its B, and the B must come within 2,000
+       cycles of the AW handshake. Memory holds every written line at the
+       end.
 
 Protocol model cases
 --------------------

@@ -24,6 +24,14 @@ function automatic hyd_burst_knobs_t default_knobs();
   return k;
 endfunction
 
+// How the hit-wait figures took a read at its first beat
+typedef enum bit [1:0] {
+  CountNone,
+  CountHit,
+  CountMiss,
+  CountRaced
+} hyd_hit_count_e;
+
 class hyd_axi_txn;
   static longint next_uid = 1;
 
@@ -66,6 +74,7 @@ class hyd_axi_txn;
   int unsigned beats_done;
   bit no_older_same_id;
   bit fill_pending_at_ar;
+  hyd_hit_count_e counted = CountNone;
   bit model_started;
   bit checked_exact;
 

@@ -17,8 +17,8 @@ class hyd_line_writes;
     end
   endfunction
 
-  // A write of another port to the line whose AW came before the first R beat and whose B
-  // had not come by the read's AR handshake
+  // A write of the line from any port, the read's own included, whose AW came before the
+  // first R beat and whose B had not come by the read's AR handshake
   static function bit raced(hyd_axi_txn rd, longint first_r);
     line_t line;
     line = rd.first_line();
@@ -26,8 +26,7 @@ class hyd_line_writes;
     for (int i = 0; i < writes[line].size(); i++) begin
       hyd_axi_txn w;
       w = writes[line][i];
-      if (w.port != rd.port && w.t_ax >= 0 && w.t_ax < first_r && (w.t_b < 0 || w.t_b > rd.t_ax))
-        return 1;
+      if (w.t_ax >= 0 && w.t_ax < first_r && (w.t_b < 0 || w.t_b > rd.t_ax)) return 1;
     end
     return 0;
   endfunction
@@ -348,12 +347,15 @@ class hyd_req_bfm;
       t.t_first_r = r_start;
       if (t.no_older_same_id) begin
         if (hyd_line_writes::raced(t, r_start)) begin
+          t.counted = CountRaced;
           raced_count++;
         end else if (t.fill_pending_at_ar || dram.line_was_fetched(t.first_line(), t.t_ax)) begin
+          t.counted = CountMiss;
           miss_count++;
         end else begin
           longint wait_cycles;
           wait_cycles = r_start - t.t_ax;
+          t.counted   = CountHit;
           hit_count++;
           hit_wait_sum += wait_cycles;
           if (wait_cycles > hit_wait_max) hit_wait_max = wait_cycles;

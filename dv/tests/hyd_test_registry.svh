@@ -36,6 +36,7 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_tag_inject_single_bit tag_inject_single_bit;
   hyd_test_fills_behind_many_writebacks fills_behind_many_writebacks;
   hyd_test_uncached_write_under_polling uncached_write_under_polling;
+  hyd_test_polled_line_writes polled_line_writes;
   hyd_test_rw1_write_behind_set_reads rw1;
   hyd_test_rw3_hit_behind_full_merge rw3;
   case (name)
@@ -138,6 +139,10 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "uncached_write_under_polling": begin
       uncached_write_under_polling = new(env);
       return uncached_write_under_polling;
+    end
+    "polled_line_writes": begin
+      polled_line_writes = new(env);
+      return polled_line_writes;
     end
     "rw1_write_behind_set_reads": begin
       rw1 = new(env);

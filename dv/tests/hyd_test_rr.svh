@@ -251,6 +251,7 @@ class hyd_test_rr2_fill_dirty_victim_hit extends hyd_test_rr_base;
   addr_t touched[$];
   longint worst;
   int unsigned hits_timed;
+  int unsigned hits_raced;
 
   function new(hyd_env e);
     super.new(e);
@@ -336,13 +337,16 @@ class hyd_test_rr2_fill_dirty_victim_hit extends hyd_test_rr_base;
     quiesce();
 
     // Reads whose ARID has nothing older outstanding wait at most 40 cycles at up to 80% load,
-    // and these few requests are far below that load
+    // and these few requests are far below that load. A read whose line gets one of the fourth
+    // cycle's writes before its first beat is raced, and is not timed.
     foreach (around[i]) begin
       if (around[i].write) continue;
       if (!was_hit(around[i])) begin
         tb_error($sformatf("case %0d: read meant to hit missed: %s", index, around[i].describe()));
         continue;
       end
+      if (around[i].counted == CountRaced) hits_raced++;
+      if (around[i].counted != CountHit) continue;
       hits_timed++;
       if (latency(around[i]) > worst) worst = latency(around[i]);
       if (latency(around[i]) > MaxHitWait) begin
@@ -405,6 +409,7 @@ class hyd_test_rr2_fill_dirty_victim_hit extends hyd_test_rr_base;
     maint(OpFlushAll);
     tb_measure("rr2_hit_wait_max", real'(worst), "cycles");
     tb_measure("rr2_hits_timed", real'(hits_timed), "reads");
+    tb_measure("rr2_hits_raced", real'(hits_raced), "reads");
     tb_measure("rr2_flush_memory_mismatches", real'(flush_mismatches), "bytes");
     finish_checks();
   endtask

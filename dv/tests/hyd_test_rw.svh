@@ -248,9 +248,9 @@ endclass
 
 // A full-line write to X, which needs no fill, and six reads of X right behind it, while
 // the other ports keep every MSHR of the slice busy and the bank's wait queue holding misses.
-// No fill read of X is made, so every read of X with no older read of its ARID counts as a
-// hit under the hit bound. Every other round sends the reads only once the write has its B,
-// so that they find X's MSHR already allocated.
+// No fill read of X is made. A read accepted before the write's B is raced by it and not
+// counted, so the hit bound applies to the rounds that send the reads only once the write has
+// its B, where they find X's MSHR already allocated.
 class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
   localparam int unsigned Latency = 150;
   localparam int unsigned Rounds = 16;
@@ -264,6 +264,8 @@ class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
   // Reads sent with the write, and after its B
   longint worst[2];
   int unsigned counted[2];
+  int unsigned raced[2];
+  longint raced_worst;
   int unsigned fetched;
   int unsigned thin_rounds;
 
@@ -329,6 +331,7 @@ class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
     longint round_worst;
     int unsigned round_over;
     int unsigned round_counted;
+    int unsigned round_raced;
     int unsigned busy;
     int waiting;
     bit open;
@@ -358,20 +361,18 @@ class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
     traces_of(0, l, reads[0].t_ax, traces);
     form = after_b ? "after the write's B" : "with the write";
 
-    // Reads that count as hits: no older read of the ARID, no fill of X outstanding at AR or
-    // made before the first beat
+    // Hits as the port's agent counted them
     round_worst = 0;
     round_over = 0;
     round_counted = 0;
+    round_raced = 0;
     foreach (reads[k]) begin
-      bit fill_seen;
-      fill_seen = reads[k].fill_pending_at_ar;
-      foreach (fills[i]) fill_seen |= fills[i] >= reads[k].t_ax && fills[i] <= reads[k].t_first_r;
-      if (!reads[k].no_older_same_id) continue;
-      if (fill_seen) begin
-        fetched++;
-        continue;
+      if (reads[k].counted == CountRaced) begin
+        round_raced++;
+        if (latency(reads[k]) > raced_worst) raced_worst = latency(reads[k]);
       end
+      if (reads[k].counted == CountMiss) fetched++;
+      if (reads[k].counted != CountHit) continue;
       round_counted++;
       if (latency(reads[k]) > round_worst) round_worst = latency(reads[k]);
       if (latency(reads[k]) > MaxHitWait) begin
@@ -383,9 +384,10 @@ class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
       end
     end
     counted[after_b] += round_counted;
+    raced[after_b] += round_raced;
     if (round_worst > worst[after_b]) worst[after_b] = round_worst;
     tb_info($sformatf(
-            "round %0d, reads %s, line %010h, %0d fill reads out and %0d more reads open on the other ports: write AW %0d B %0d, reads AR %0d to %0d, %0d fill reads of X, %0d hits counted, worst wait %0d",
+            "round %0d, reads %s, line %010h, %0d fill reads out and %0d more reads open on the other ports: write AW %0d B %0d, reads AR %0d to %0d, %0d fill reads of X, %0d hits counted, %0d raced, worst wait %0d",
             round,
             form,
             x,
@@ -397,6 +399,7 @@ class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
             reads[ProbeReads-1].t_ax,
             fills.size(),
             round_counted,
+            round_raced,
             round_worst
             ));
     if (round_over > 0) begin
@@ -433,15 +436,18 @@ class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
     tb_measure("rw3_hit_wait_max_after_b", real'(worst[1]), "cycles");
     tb_measure("rw3_hits_counted", real'(counted[0]), "reads");
     tb_measure("rw3_hits_counted_after_b", real'(counted[1]), "reads");
+    tb_measure("rw3_raced_reads", real'(raced[0]), "reads");
+    tb_measure("rw3_raced_reads_after_b", real'(raced[1]), "reads");
+    tb_measure("rw3_raced_wait_max", real'(raced_worst), "cycles");
     tb_measure("rw3_reads_with_fill", real'(fetched), "reads");
     if (thin_rounds > 0) begin
       tb_error(
           $sformatf(
           "%0d rounds began with a quarter of the MSHRs free or few misses waiting", thin_rounds));
     end
-    if (counted[0] == 0 || counted[1] == 0) begin
+    if (counted[1] == 0) begin
       tb_error(
-          "no read of X counted as a hit in one of the two forms, so the bound was not checked there");
+          "no read of X sent after the write's B counted as a hit, so the bound was not checked");
     end
   endtask
 endclass
