@@ -593,10 +593,14 @@ it.
 A write waits for the MSHR of its line when that MSHR holds reads, and reads
 of another port that miss on the line take a new MSHR as soon as the old one
 frees. A core polling an uncached line does exactly that, and with reads first
-its writes would lose every such race. So in the cycle that a write's wait
-for its MSHR ends, its write requester takes the turns alone, and keeps them
-until its turn entry issues. Only such requesters are owners then, and the
-others fill in as usual.
+its writes would lose every such race. So we track the wait of every write
+entry, and in the cycle that an entry's wait for its MSHR ends, its write
+requester takes the turns alone, and keeps them until that entry issues. The
+wait also ends when the MSHR answers while the write's own lookup is still on
+its way back from S1. Writes of the port that still wait are not pending, so
+they never become the turn entry ahead of the released one. An older pending
+write of the port does, and issues first. Only released requesters are owners
+then, and the others fill in as usual.
 
 We keep the turn through short holds because a fill pass reserves its
 sub-bank's tag RAM at S2 and data array at S3. When the owner's turn came in

@@ -652,21 +652,35 @@ module hyd_bank_issue
   // entry and ends only when its turn entry issues, so fill-ins of younger
   // writes of the port can't keep the oldest one out of the turns.
   logic [NumPorts-1:0] token_write_q;
-  logic [NumPorts-1:0] mshr_write_q;
-  logic [NumPorts-1:0] released_q;
-  logic [NumPorts-1:0] mshr_write;
+  logic [ PerKind-1:0] mshr_waited_q;
+  logic [ PerKind-1:0] released_q;
+  logic [ PerKind-1:0] mshr_waiting;
+  logic [ PerKind-1:0] outcome_mshr;
+  logic [ PerKind-1:0] write_issue;
+  logic [ PerKind-1:0] released_entry;
   logic [NumPorts-1:0] released;
   logic [NumPorts-1:0] turn_issue;
 
-  // A write whose wait for the MSHR of its line has just ended takes the turns
-  // alone until its requester's turn entry issues. Reads of another port that
-  // miss on the line would otherwise take a new MSHR as the old one frees and
-  // send the write back to wait, every time.
+  // A write entry whose wait for the MSHR of its line has just ended takes its
+  // requester's turns alone, with no other requester in them, until it issues.
+  // Reads of another port that miss on the line would otherwise take a new
+  // MSHR as the old one frees and send the write back to wait, every time.
+  // Writes of the port that still wait are not pending, so they never hold the
+  // released entry back from its requester's turn.
   always_comb begin
+    for (int unsigned waiter_idx = 0; waiter_idx < PerKind; waiter_idx++) begin
+      mshr_waiting[waiter_idx] = entry_valid[PerKind+waiter_idx] &&
+          entry_wait_mshr[PerKind+waiter_idx];
+      // An MSHR that frees between the lookup and its outcome also ends the
+      // wait, which the buffer then never records
+      outcome_mshr[waiter_idx] = outcome_q.valid && outcome_q.wait_mshr &&
+          (int'(outcome_q.slot) == PerKind + waiter_idx);
+      write_issue[waiter_idx] = pick[PerKind+waiter_idx];
+      released_entry[waiter_idx] = (mshr_waited_q[waiter_idx] && !mshr_waiting[waiter_idx]) ||
+          released_q[waiter_idx];
+    end
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      mshr_write[port] = (entry_valid[PerKind+port*Depth+:Depth] &
-                          entry_wait_mshr[PerKind+port*Depth+:Depth]) != '0;
-      released[port] = (mshr_write_q[port] && !mshr_write[port]) || released_q[port];
+      released[port] = released_entry[port*Depth+:Depth] != '0;
       turn_issue[port] = issue_request &&
           ((pick_any[PerKind+port*Depth+:Depth] & oldest_pending[PerKind+port*Depth+:Depth]) != '0);
       pressed[port] = (write_wait_q[port] == WriteWaitWidth'(WriteWaitLimit)) ||
@@ -689,9 +703,11 @@ module hyd_bank_issue
       write_wait_q <= '0;
       read_behind_write_q <= '0;
       token_write_q <= '0;
-      mshr_write_q <= '0;
+      mshr_waited_q <= '0;
       released_q <= '0;
     end else begin
+      mshr_waited_q <= mshr_waiting | outcome_mshr;
+      released_q <= released_entry & entry_valid[NumEntries-1:PerKind] & ~mshr_waiting & ~write_issue;
       for (int unsigned port = 0; port < NumPorts; port++) begin
         automatic logic writes_left;
         writes_left = entry_valid[PerKind+port*Depth+:Depth] != '0;
@@ -705,8 +721,6 @@ module hyd_bank_issue
             (entry_valid[port*Depth+:Depth] & entry_blocked[port*Depth+:Depth]) != '0;
         token_write_q[port] <= token_usable &&
             (slot_oldest_waiter[PerKind+port*Depth+:Depth] != '0);
-        mshr_write_q[port] <= mshr_write[port];
-        released_q[port] <= released[port] && !turn_issue[port] && writes_left && !mshr_write[port];
       end
     end
   end
@@ -1032,6 +1046,22 @@ module hyd_bank_issue
     assert property (passed_q[requester] <= PassWidth'(PassLimit))
     else $error("hyd_bank_issue: requester %0d passed more than %0d times", requester, PassLimit);
   end
+
+  // Released writes: in place, neither waiting nor in flight, released until
+  // they issue, and alone in the turns with their requesters
+  for (genvar waiter_idx = 0; waiter_idx < PerKind; waiter_idx++) begin : gen_release_assert
+    assert property (released_q[waiter_idx] |-> entry_valid[PerKind+waiter_idx] &&
+        !entry_wait_mshr[PerKind+waiter_idx] && !entry_inflight[PerKind+waiter_idx])
+    else $error("hyd_bank_issue: write %0d released while gone, waiting or in flight", waiter_idx);
+    assert property (released_entry[waiter_idx] && entry_valid[PerKind+waiter_idx] &&
+        !write_issue[waiter_idx] && !mshr_waiting[waiter_idx] |=> released_q[waiter_idx])
+    else $error("hyd_bank_issue: write %0d released and dropped before it issued", waiter_idx);
+    assert property (write_issue[waiter_idx] |=> !released_q[waiter_idx])
+    else $error("hyd_bank_issue: write %0d still released after it issued", waiter_idx);
+  end
+
+  assert property (released != '0 |-> in_turns == (NumRequesters'(released) << NumPorts))
+  else $error("hyd_bank_issue: requester in the turns beside a released write");
 
   assert property (issue_request |-> pick != '0)
   else $error("hyd_bank_issue: eligible requests without a pick");

@@ -335,9 +335,7 @@ Each of these is open.
   the turns alone as that MSHR frees, which ends the race of TR-12 at issue
   (`uncached_write_under_polling`, worst B 82 cycles), but a fill-in can
   still give a read of the line the cycle when the write is held by its
-  sub-bank's reservations. The end of a wait is seen per port, so a write
-  released while another write of its port still waits for an MSHR does not
-  take the turns alone. Both were found by reasoning and have no test.
+  sub-bank's reservations. This was found by reasoning and has no test.
 - Writes have no bound under load. A write joins the turns once its
   requester's oldest pending entry has waited 32 cycles, so under a steady
   stream of reads it issues about one rotation later, and `rw1_write_behind_set_reads`
