@@ -89,6 +89,8 @@ class hyd_req_bfm;
   hyd_axi_txn r_open;
 
   // Figures
+  longint piece_cycle[$];
+  byte piece_kind[$];
   longint reads_done;
   longint writes_done;
   longint hit_count;
@@ -147,6 +149,8 @@ class hyd_req_bfm;
     hit_wait_from_valid_max = 0;
     hit_over_limit = 0;
     hits.delete();
+    piece_cycle.delete();
+    piece_kind.delete();
   endfunction
 
   // Forget everything in flight; the port is reset with the cache
@@ -366,6 +370,10 @@ class hyd_req_bfm;
           if (keep_hits) hits.push_back(t);
         end
       end
+    end
+    if (keep_hits && (index == 0 || t.beat_line(index) != t.beat_line(index - 1))) begin
+      piece_cycle.push_back(r_start);
+      piece_kind.push_back(index != 0 ? 2 : (t.no_older_same_id ? 0 : 1));
     end
     t.rbeat_cycle.push_back(r_start);
     sb.read_beat(t, index, r.data, r.resp, r_start);

@@ -16,6 +16,7 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
   hyd_test_random_traffic random_traffic;
   hyd_test_load_80 load;
   hyd_test_load_80_scattered load_scattered;
+  hyd_test_load_80_spread load_spread;
   hyd_test_reset_mid_traffic reset_mid;
   hyd_test_dr01_read_then_write dr01;
   hyd_test_dr02_write_to_evicting_line dr02;
@@ -59,6 +60,10 @@ function automatic hyd_test_base create_test(string name, hyd_env env);
     "load_80_scattered": begin
       load_scattered = new(env);
       return load_scattered;
+    end
+    "load_80_spread": begin
+      load_spread = new(env);
+      return load_spread;
     end
     "reset_mid_traffic": begin
       reset_mid = new(env);

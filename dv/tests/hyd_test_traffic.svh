@@ -209,6 +209,20 @@ class hyd_test_load_80 extends hyd_test_base;
     end
   endfunction
 
+  // Line pieces sent on a port's R channel in a span of cycles: first pieces of reads that
+  // start a chain, first pieces of reads behind an older read of their ARID, later pieces
+  function string pieces_sent(int port, longint from, longint to);
+    int unsigned count[3];
+    count = '{0, 0, 0};
+    foreach (env.req[port].piece_cycle[i]) begin
+      if (env.req[port].piece_cycle[i] >= from && env.req[port].piece_cycle[i] < to) begin
+        count[env.req[port].piece_kind[i]]++;
+      end
+    end
+    return $sformatf("%0d first pieces of new chains, %0d behind their ARID, %0d later pieces",
+                     count[0], count[1], count[2]);
+  endfunction
+
   // Cycles of each stage of one hit's first line
   function void report_hit(int rank, hyd_axi_txn t);
     hyd_perf_probe_pkg::hyd_read_trace_t r;
@@ -220,7 +234,7 @@ class hyd_test_load_80 extends hyd_test_base;
       return;
     end
     tb_info($sformatf(
-            "hit %0d wait %0d: port %0d, crossbar %0d, issue wait %0d (%0d lookups), pipeline %0d, response queue %0d, return %0d, R channel %0d%s (port %0d id %0h line %010h)",
+            "hit %0d wait %0d: port %0d, crossbar %0d, issue wait %0d (%0d lookups), pipeline %0d, response queue %0d, return %0d, R channel %0d%s (port %0d id %0h line %010h; ahead on R %s)",
             rank,
             t.t_first_r - t.t_ax,
             r.port_out - t.t_ax,
@@ -234,8 +248,36 @@ class hyd_test_load_80 extends hyd_test_base;
             r.from_mshr ? ", answered by an MSHR" : "",
             t.port,
             t.id,
-            {t.first_line(), 6'b0}
+            {t.first_line(), 6'b0},
+            pieces_sent(t.port, r.port_in, t.t_first_r)
             ));
+  endfunction
+
+  // Longest stage of every counted hit of the phase, each stage on its own
+  function void report_stage_maxima(string phase);
+    string names[7] = '{"port", "crossbar", "issue", "pipeline", "response_queue", "return", "r"};
+    longint most[7];
+    most = '{default: 0};
+    for (int p = 0; p < NumReq; p++) begin
+      foreach (env.req[p].hits[i]) begin
+        hyd_axi_txn t;
+        hyd_perf_probe_pkg::hyd_read_trace_t r;
+        longint stage[7];
+        t = env.req[p].hits[i];
+        if (!hyd_perf_probe_pkg::find_read(t.port, longint'(t.first_line()), t.t_ax, t.t_first_r, r) ||
+            r.slice_in < 0 || r.issue_last < 0 || r.rsp_push < 0 || r.slice_out < 0 ||
+            r.port_in < 0) begin
+          continue;
+        end
+        stage = '{r.port_out - t.t_ax, r.slice_in - r.port_out, r.issue_last - r.slice_in,
+                  r.rsp_push - r.issue_last, r.slice_out - r.rsp_push, r.port_in - r.slice_out,
+                  t.t_first_r - r.port_in};
+        foreach (stage[k]) if (stage[k] > most[k]) most[k] = stage[k];
+      end
+    end
+    foreach (names[k]) begin
+      tb_measure($sformatf("hit_stage_max_%s_%s", names[k], phase), real'(most[k]), "cycles");
+    end
   endfunction
 
   function void report_worst_hits(string phase);
@@ -315,6 +357,7 @@ class hyd_test_load_80 extends hyd_test_base;
     misses = 0;
     raced  = 0;
     report_worst_hits(phase);
+    report_stage_maxima(phase);
     for (int p = 0; p < NumReq; p++) begin
       tb_measure($sformatf("max_hit_wait_80pct_%s_port%0d", phase, p),
                  real'(env.req[p].hit_wait_max), "cycles");
@@ -483,7 +526,7 @@ class hyd_test_load_80_scattered extends hyd_test_load_80;
   endfunction
 
   // Distinct lines drawn over the hot region
-  function void draw_scattered();
+  virtual function void draw_scattered();
     bit taken[addr_t];
     if (scattered_count > warm_lines) begin
       tb_error($sformatf(
@@ -570,6 +613,30 @@ class hyd_test_load_80_scattered extends hyd_test_load_80;
     load_phase(phase, load_cycles, fresh_percent);
     report(phase);
   endtask
+endclass
+
+// The same load on every build, from 800 lines drawn over the whole address space, so the
+// later lines of most bursts miss and return from a 20-cycle memory
+class hyd_test_load_80_spread extends hyd_test_load_80_scattered;
+  function new(hyd_env e);
+    super.new(e);
+    scattered_count = 800;
+    load_cycles = 2000;
+    fresh_percent = 0;
+    phase = "all_hit_spread";
+  endfunction
+
+  virtual function void draw_scattered();
+    bit taken[addr_t];
+    while (scattered.size() < scattered_count) begin
+      addr_t a;
+      a = {$urandom, $urandom};
+      a[5:0] = '0;
+      if (taken.exists(a)) continue;
+      taken[a] = 1;
+      scattered.push_back(a);
+    end
+  endfunction
 endclass
 
 class hyd_test_reset_mid_traffic extends hyd_test_base;
