@@ -646,6 +646,15 @@ section of the interface specification, measured as that section defines.
        cycles, and no fresh lines follow for 2,000 cycles. The array build
        writes 1,200, its memory answers in 40 to 100 cycles, and 20% of the
        bursts start at fresh lines for 2,500 cycles.
+   * - ``load_80_spread``
+     - ``max_hit_wait_80pct``, ``raced_reads_80pct``, ``hit_stage_max``
+     - The same as the edge build's ``load_80_scattered``, on both builds,
+       but the 800 lines are drawn over the whole address space, so the
+       later lines of most bursts miss and return from the 20-cycle memory
+       while other reads hit. The test also reports the longest wait of any
+       counted hit in each stage (port, crossbar, issue, pipeline, response
+       queue, return and R), and for each of the ten worst hits how many
+       line pieces went ahead of it on R.
    * - ``window_ack_latency``
      - ``window_ack_latency``
      - One-line writes to a window on an idle cache, hitting and missing.
