@@ -898,6 +898,7 @@ class hyd_test_dr06_small_caps_paced extends hyd_test_load_80;
     hits   = 0;
     misses = 0;
     raced  = 0;
+    report_worst_hits(phase);
     for (int p = 0; p < NumReq; p++) begin
       tb_measure($sformatf("small_caps_paced_max_hit_wait_%s_port%0d", phase, p),
                  real'(env.req[p].hit_wait_max), "cycles");
@@ -950,19 +951,24 @@ class hyd_test_dr06_small_caps_paced extends hyd_test_load_80;
     env.wait_ports_idle();
     foreach (env.req[p]) begin
       env.req[p].clear_figures();
+      env.req[p].keep_hits = 1;
       rd_next[p] = draw_lines();
       wr_next[p] = draw_lines();
     end
 
     // Mixed phase, then a miss-heavy phase on a slower memory, caps polled throughout
+    hyd_probe_clock(env, 1);
     regs.start_poll(parts);
+    hyd_perf_probe_pkg::trace_start();
     offer(phase_a_cycles, 10, 10);
     env.wait_ports_idle();
     report_phase("mixed");
     env.set_latency(150);
+    hyd_perf_probe_pkg::trace_start();
     offer(phase_b_cycles, 60, 30);
     env.wait_ports_idle();
     report_phase("miss_heavy");
+    foreach (env.req[p]) env.req[p].keep_hits = 0;
     regs.stop_poll();
     tb_measure("small_caps_paced_dirty_polls", real'(regs.poll_reads), "reads");
     tb_measure("small_caps_paced_dirty_max", real'(regs.poll_max), "lines");

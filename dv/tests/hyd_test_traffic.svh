@@ -61,7 +61,13 @@ endclass
 
 // Keeps the probes' cycle count in step with the testbench's. It is set after the agents have
 // sampled, so an event seen by a probe at the next rising edge carries the agents' number.
-task automatic hyd_probe_clock(hyd_env env);
+// With keep_draws the caller's random state is restored, so a test that adds the count later
+// draws the same stimulus as before.
+task automatic hyd_probe_clock(hyd_env env, bit keep_draws = 0);
+  process caller;
+  string state;
+  caller = process::self();
+  state  = caller.get_randstate();
   fork
     forever begin
       @(negedge env.ctrl.clk_i);
@@ -69,6 +75,7 @@ task automatic hyd_probe_clock(hyd_env env);
       hyd_perf_probe_pkg::now = tb_cycle - 1;
     end
   join_none
+  if (keep_draws) caller.set_randstate(state);
 endtask
 
 // Lines of a request as the load offered it, in half cycles of the pacing rule
