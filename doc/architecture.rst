@@ -407,23 +407,29 @@ An entry is ready when its line is in and its predecessor in the chain has
 drained, and the engine streams a started piece to its end, so the beats of
 one piece are never split.
 
-At each piece boundary the engine serves the chains round robin
-(``hyd_port_turn``). A chain takes one of 64 slots when its first entry is
-allocated and keeps it until its last entry drains, so its next entry
-inherits its place in the turn. A slot is marked ready while the chain's head
-entry has its line and has not started, and the engine starts the first ready
-slot at or after a turn pointer, which then moves past it. A chain that has
-just sent a piece therefore comes last, and a ready chain waits for at most
-one piece of every other chain. For example, a miss of ID 2 returns with 16
-same-ID hits queued behind it, and a hit of ID 9 becomes ready one cycle
-later. ID 2 sends one line, ID 9 sends its line, and then the rest of ID 2
-follows.
+At each piece boundary the engine picks the next chain (``hyd_port_turn``). A
+chain takes one of 64 slots when its first entry is allocated and keeps it
+until its last entry drains, so its next entry inherits the slot. A slot is
+new until its first piece starts. Slots that are ready wait in two FIFOs of
+slot numbers, one for new slots and one for started slots, each 64 deep, in
+the order they became ready. A slot joins its FIFO when the line of its head
+entry arrives, or, right after it sends a piece, when its next entry already
+has its line. When both happen in one cycle the arriving slot goes in first,
+so a chain that has just sent a piece is last. The head of the new FIFO
+starts unless the started FIFO holds a slot and the last two starts were new
+chains, and then the head of the started FIFO starts. The count of new starts
+restarts only when a started chain starts.
 
-The wait is bounded by chains, not by ARIDs. A chain whose last entry has
-drained gives its slot back, and a later read of the same ARID opens a new
-chain in whatever slot is free, which may lie ahead of a waiting chain. Every
-grant still moves the pointer towards the waiting chain, so it waits for
-fewer than 64 pieces in all.
+New chains go first because only the first beat of a read whose ARID has
+nothing older outstanding is under the hit bound, and such a read always
+starts a new chain. Under the paced load most of the line pieces that a hit
+used to wait for on R were later lines of multi-line bursts, which the hit
+bound does not cover. The limit of two new chains in a row keeps the started
+chains moving, so a started piece waits for at most two first pieces for each
+started piece ahead of it, and never for ever. For example, a miss of ID 2
+returns with 16 same-ID hits queued behind it, and a hit of ID 9 becomes ready
+one cycle later. ID 2 sends one line, ID 9 sends its line, and then the rest
+of ID 2 follows.
 
 When no chain waits, a line that arrives for the head of a chain starts at
 once, and its first beat bypasses the RAM into the R queue. The other half of

@@ -10,8 +10,9 @@ several fixes. Taken out of a model, each of those rules gives a
 counterexample, which is listed beside the finding it confirms, and the model
 rules that no finding covers have a table of their own. The review of the hit
 path under load later revised the plan, and its rows follow the second
-review. The review of round-robin service, which revised the plan once more,
-comes last.
+review. The reviews of round-robin service, of the turns at issue, of reads
+ahead of writes and of new chains first on R revised the plan again, and
+follow in that order.
 
 The last column names the top-level tests (from the test list), the unit
 tests and the model runs that cover each case. A test marked as a known
@@ -1122,3 +1123,136 @@ found.
        issue.
      - ``uncached_write_under_polling``: worst B 81 cycles on the edge build
        (seed 11) and 82 on the array build (seed 1).
+
+Review of new chains first on R
+-------------------------------
+
+With lines spread over the address space and bursts of one to four lines,
+``load_80_spread`` on the edge build waited up to 45 cycles for a hit (13 of
+seeds 1 to 124 past 40). The worst hits had their lines in the reorder buffer
+6 to 15 cycles after the AR handshake and then waited for 8 to 12 pieces of
+other chains on R, most of them later lines of bursts, which the bound does
+not cover. Their line requests also waited at the port behind writes, because
+reads and writes of the paced load use about 80% of the port's request link.
+The change reviewed here serves new chains first on R, each kind in the order
+it became ready, and sends reads first on the port's request link. It was
+reviewed twice by reading the requirements and the plan. The first version
+(new chains first, a round-robin pointer for each kind) gave RN-1 to RN-6, and
+the second version, as built, gave RQ-1 to RQ-7. Serving all chains in the
+order they became ready, without the two kinds, was measured as well and
+still let hits wait 41 and 44 cycles on seeds 1 to 23.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RN-1
+     - With a pointer per kind, a started chain that has just sent its first
+       piece as a new chain takes its place in the started rotation by slot
+       number, ahead of a started chain that was waiting, and a one-line read
+       that reopens one slot again and again can move the started pointer
+       past a waiting chain every time.
+     - serious
+     - Each kind keeps its ready chains in a FIFO, and a chain joins at the
+       tail when it becomes ready.
+     - ``make formal`` (turn proof), ``rr1_arid_fairness``.
+   * - RN-2
+     - A new chain that waits behind ten other new chains and one started
+       chain of 16 same-ID lines waits for 10 new pieces and 5 pieces of the
+       started chain, which breaks the specification's "no other chain sends
+       more than one piece ahead".
+     - serious
+     - The specification now states the guarantee of the rule as built: one
+       piece of each new chain ready earlier and one started piece for every
+       two of those.
+     - Documents.
+   * - RN-3
+     - Ordering new chains by slot lets new chains that became ready after a
+       waiting hit go first, 11 new and 6 started pieces in a constructed
+       case of the paced load (35 to 41 cycles).
+     - serious
+     - New chains are served in the order they became ready.
+     - ``load_80_spread``.
+   * - RN-4
+     - A started piece can wait for up to 63 started pieces and 128 first
+       pieces of new chains, and reorder entries do not limit new chains,
+       because each started piece frees an entry for a new one-line read.
+     - minor
+     - Accepted. Every piece is still served, and the specification states
+       the bound by chains ready earlier.
+     - ``make formal`` (turn proof).
+   * - RN-5
+     - The count of new chains in a row restarted whenever no started chain
+       was ready, and a started chain's next piece becomes ready only after
+       the read-ahead decision, so a single started chain went once in four.
+     - minor
+     - The count restarts only when a started chain starts.
+     - ``make formal`` (turn proof).
+   * - RN-6
+     - The hit budget gave no figure for the port, "a handful" for R and up
+       to 24 cycles at issue, and did not add up to 40.
+     - serious
+     - The budget now gives each stage its rule and its longest measured
+       wait. The stages' longest waits still add up to more than 40 and the
+       bound rests on the measured load, listed as a known issue.
+     - ``load_80_spread``, ``load_80``, ``load_80_scattered``.
+   * - RQ-1
+     - A chain whose next line arrives in the cycle its current piece
+       drains could join no FIFO or join one twice.
+     - serious
+     - A slot joins exactly once when it becomes ready and does not start,
+       and assertions check that the queued slots are the ready ones, each
+       once and in the FIFO of its kind.
+     - Assertions in ``hyd_port_turn`` in every test, ``make formal``.
+   * - RQ-2
+     - The proposed sentence "no chain sends more than one piece ahead of a
+       waiting piece of its kind" is false: a new chain's later lines go
+       ahead as started pieces.
+     - minor
+     - The sentence was dropped, and the specification states the bound for
+       each kind.
+     - Documents.
+   * - RQ-3
+     - The piece already chosen at a hand-over to follow the piece in
+       progress was missing from both guarantees.
+     - minor
+     - Both guarantees count it.
+     - Documents.
+   * - RQ-4
+     - The proposal said a read in the bank waits for older writes of its
+       line by stamp, while the bank orders by arrival. Ordering by stamp
+       there could deadlock a read and a write of one line.
+     - serious
+     - Nothing orders by stamp at issue. A read that reaches the bank first
+       may be performed first, as the specification allows.
+     - ``rr4_read_passes_writes``, ``rw1_write_behind_set_reads``.
+   * - RQ-5
+     - A pressed write without a credit could hold the port's request link,
+       and under unpaced one-beat reads writes get one link cycle in 17.
+     - minor
+     - Only cycles in which the write side offers a request with its credit
+       count, and the link never waits for a write. The share of 1 in 17
+       under unpaced reads is accepted.
+     - ``uncached_write_under_polling``, ``random_traffic``.
+   * - RQ-6
+     - The issue allowance is exceeded by the design's own turns: four
+       other requesters in the array build at up to 4 cycles each, plus
+       pressed or released writes and the port's own older reads in the
+       bank.
+     - serious
+     - Not changed. The budget gives the turns as they are and the longest
+       measured issue wait, and the known issues list the budget.
+     - ``load_80_spread``, ``load_80``.
+   * - RQ-7
+     - The budget summed to exactly 40 with allowances that only the load
+       justifies, on too few seeds, and left out the wait of a read for the
+       pass of a complete MSHR.
+     - minor
+     - The figures now come from seeds 1 to 124 of the edge build and more
+       seeds of the array build, and the pass wait is listed with RW-3.
+     - ``load_80_spread``, ``rw3_hit_behind_full_merge``.

@@ -246,24 +246,35 @@ R beats follow these ordering rules:
 
 Different ARIDs take turns on R. The line pieces of one ARID form a chain in
 AR order, and a piece is ready once its line has arrived from the slice and
-the pieces ahead of it in its chain have been sent. At each piece boundary a
-chain that has just sent a piece waits until every other chain with a ready
-piece has sent one, and the chain's next piece keeps that place in the turn
-rather than starting a new one. While a ready piece waits, no other chain
-sends more than one piece ahead of it. Beats already in the port's four-beat R
-queue when the piece becomes ready also go out before it. A chain ends when
-its last piece has been sent, and a later read of that ARID starts a new
-chain, which counts as another chain. A read whose ARID has nothing older
-outstanding on the port therefore waits on R for at most one piece of each
-other chain, and never for the rest of another burst or for a run of same-ID
-reads that a returning miss releases together. A piece is at most two beats
-for a full-width read, but up to 16 beats for a FIXED burst and up to 64 for a
+the pieces ahead of it in its chain have been sent. A chain is new until its
+first piece starts and started after that. It ends when its last piece has
+been sent, and a later read of that ARID starts a new chain. Ready chains of
+each kind are served in the order they became ready, and a started chain that
+has just sent a piece and has its next piece ready is ready again behind the
+others. At each piece boundary the new chain that has waited longest sends its
+piece, unless a started chain is ready and the two pieces before were both
+first pieces of new chains. Then the started chain that has waited longest
+sends one. Beats already in the port's four-beat R queue when a piece becomes
+ready, and the piece chosen to follow them, also go out before it.
+
+A read whose ARID has nothing older outstanding on the port starts a new
+chain. Its first piece therefore waits on R for one piece of each new chain
+that became ready before it, one piece of a started chain for every two of
+those, and at most one more started piece, but never for the rest of another
+burst or for a run of same-ID reads that a returning miss releases together.
+A piece of a started chain waits for one piece of each started chain that
+became ready before it, and for at most two first pieces of new chains before
+each of those. No piece waits for ever. A piece is at most two beats for a
+full-width read, but up to 16 beats for a FIXED burst and up to 64 for a
 narrow INCR burst.
 
 For example, port 0 has a read miss with ID 2 and 16 one-line hits with ID 2
 behind it, and a hit with ID 9 becomes ready just as the miss returns. The 17
 lines of ID 2 are one chain, so ID 9's line goes out after at most one of
-them, and the rest of ID 2 follows.
+them, and the rest of ID 2 follows. A second example: port 1 has three
+4-line bursts of IDs 3, 4 and 5 streaming their later lines, and a one-line
+hit with ID 6 becomes ready. ID 6 is a new chain, so its line goes out after
+the piece in progress and at most one more piece of the bursts.
 
 The slice may serve the reads of one line out of arrival order (see Where
 requests meet), so the port keeps same-ID reads of one line in order itself.
@@ -923,7 +934,7 @@ accepts either order and nothing else.
      - The read may be performed first. Writes that wait in the slice never
        hold up a read of another line.
    * - Ready line pieces of different ARIDs at one port's R channel
-     - They take turns by ARID at piece boundaries, as Reads describes.
+     - They are sent at piece boundaries in the order that Reads describes.
    * - A read and a write of one line from different ports
      - The order is free. The read sees the write if the write's B was
        received before the read's AR handshake, and does not see it if the
