@@ -124,7 +124,7 @@ the units beside the request path.
      - ``rtl/port/hyd_port.sv``
      - Requester port. Keeps read and write credit counters per slice bank,
        stamps requests with the age count and sends one line request per
-       cycle, the older side first.
+       cycle, reads first.
    * - ``hyd_port_ar``
      - ``rtl/port/hyd_port_ar.sv``
      - AR register and read splitter. Cuts one line piece per cycle, takes
@@ -378,21 +378,19 @@ three flops (accept, the AR queue's free slot and the room flag), and no path
 runs from RREADY or the slices to ARREADY within the cycle.
 
 Each AR and AW is stamped with the port's age count in its handshake cycle,
-and every line request of the burst carries the stamp. Stamps decide which
-line request the port sends first when both a read and a write are ready, and
-in a slice they choose the waiter that a freed MSHR is reserved for. No other
-stage orders by stamp. The count is 16 bits wide, starts at zero after reset
-and steps every cycle, so it is the same in every port and stamps of different
-ports can be compared. Two stamps compare correctly while they are less than
-32,768 cycles apart. A read can wait behind every read and write that the
-ports can have ahead of it in a slice, about ten fill times in the array build
-(3,400 cycles with a 300-cycle memory), so the window leaves room for a memory
-round trip of about 3,000 cycles. A stamp held past the window is ranked
-younger than later arrivals. The window matters to the issue stage's age
-matrix of the MSHR waiters (see the wait queue). In an earlier design a
-12-bit count let such a matrix form a loop in ``hr2_mshr_reservation`` on the
-edge build. No waiter was oldest, none could use the reserved MSHR, and the
-slice stopped.
+and every line request of the burst carries the stamp. Stamps are compared
+only in a slice, where they choose the waiter that a freed MSHR is reserved
+for. The count is 16 bits wide, starts at zero after reset and steps every
+cycle, so it is the same in every port and stamps of different ports can be
+compared. Two stamps compare correctly while they are less than 32,768 cycles
+apart. A read can wait behind every read and write that the ports can have
+ahead of it in a slice, about ten fill times in the array build (3,400 cycles
+with a 300-cycle memory), so the window leaves room for a memory round trip of
+about 3,000 cycles. A stamp held past the window is ranked younger than later
+arrivals. The window matters to the issue stage's age matrix of the MSHR
+waiters (see the wait queue). In an earlier design a 12-bit count let such a
+matrix form a loop in ``hr2_mshr_reservation`` on the edge build. No waiter
+was oldest, none could use the reserved MSHR, and the slice stopped.
 
 A WRAP burst that covers several lines wraps at a line boundary, so a burst
 that starts in mid-line gives that line two pieces, the first and the last.
@@ -492,9 +490,19 @@ The port output takes one line request per cycle, from the read slots or the
 write request queue. Each bank of a slice holds four read entries and four
 write entries for every port, and the port keeps a credit counter for each
 slice, bank and kind, starting at four. A request goes only with a credit of
-its own kind, so a side that waits for credits never holds up the other. When
-both sides offer a request, the older stamp goes first, and equal stamps (an
-AR and an AW accepted in one cycle) take turns.
+its own kind, so a side that waits for credits never holds up the other.
+
+Reads go first. A write goes in a cycle with no read offered, or after it has
+been offered with its credit and passed over 16 cycles in a row. The count
+covers only cycles in which the write is offered, and it starts again when the
+write goes or is not offered, so a write that waits for a credit never holds
+the output idle. For example, with a read offered every cycle, a write that
+holds its credit goes out in its 17th cycle. We put reads first because only
+the hits have a bound under load, and under the specification's paced load
+the output is about 80% busy, so reads would often wait for writes. A read
+that goes ahead of an older write of its line reaches the bank first and is
+performed first, which the interface specification allows (see Where requests
+meet).
 
 Request crossbar and response return
 ------------------------------------

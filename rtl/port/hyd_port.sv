@@ -3,10 +3,11 @@
 // The AXI4 slave side splits reads into line pieces with reorder-buffer entries
 // and collects writes into whole-line requests, each stamped with the age count
 // at its AR or AW handshake. Reads and writes use separate credits per slice
-// bank, so neither side waits for the other's buffers, and the older of the two
-// offered requests goes out, one per cycle. The AXI outputs come from the
-// port's queues, the reorder-buffer room flag and accept_i, never from the
-// hash, the slots or the credits.
+// bank, so neither side waits for the other's buffers. One line request goes
+// out per cycle, the read ahead of the write unless the write has been passed
+// over 16 cycles in a row. The AXI outputs come from the port's queues, the
+// reorder-buffer room flag and accept_i, never from the hash, the slots or the
+// credits.
 module hyd_port #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg,
     parameter type axi_req_t = hyd_pkg::hyd_req_axi_req_t,
@@ -36,6 +37,8 @@ module hyd_port #(
   localparam int unsigned TrackEntries = 32;
   localparam int unsigned TrackIdxBits = $clog2(TrackEntries);
   localparam int unsigned CreditWidth = $clog2(Cfg.ReqBufDepth + 1);
+  localparam int unsigned WriteHoldLimit = 16;
+  localparam int unsigned WriteHoldWidth = $clog2(WriteHoldLimit);
 
   // Accept
   //
@@ -307,26 +310,35 @@ module hyd_port #(
     end
   end
 
-  // One line request per cycle, the older of the two sides first. Equal stamps
-  // from one cycle's AR and AW handshakes take turns.
+  // One line request per cycle, reads first
+  //
+  // A write that has been offered with its credit and passed over 16 cycles in
+  // a row goes next, and its count restarts. A write without a credit is not
+  // offered, so it never holds the link from the reads. The press flag is a
+  // flop to keep the count compare off the pick path.
   logic rd_offer;
   logic wr_offer;
-  logic rd_older;
-  logic wr_older;
+  logic wr_passed;
   logic pick_write;
-  logic tie_write_q;
+  logic [WriteHoldWidth-1:0] wr_hold_q;
+  logic wr_pressed_q;
 
   assign rd_offer   = rd_req_valid;
   assign wr_offer   = wr_req_valid && wr_credit_ok;
-  assign rd_older   = age_older(rd_req.age, wr_req.age);
-  assign wr_older   = age_older(wr_req.age, rd_req.age);
-  assign pick_write = wr_offer && (!rd_offer || wr_older || (!rd_older && tie_write_q));
+  assign pick_write = wr_offer && (!rd_offer || wr_pressed_q);
+  assign wr_passed  = wr_offer && !pick_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tie_write_q <= 1'b0;
-    end else if (rd_offer && wr_offer && !rd_older && !wr_older) begin
-      tie_write_q <= !pick_write;
+      wr_hold_q <= '0;
+      wr_pressed_q <= 1'b0;
+    end else if (!wr_passed) begin
+      wr_hold_q <= '0;
+      wr_pressed_q <= 1'b0;
+    end else if (wr_hold_q == WriteHoldWidth'(WriteHoldLimit - 1)) begin
+      wr_pressed_q <= 1'b1;
+    end else begin
+      wr_hold_q <= wr_hold_q + 1'b1;
     end
   end
 
@@ -363,11 +375,13 @@ module hyd_port #(
     end
   end
 
-  // The older side goes first
-  assert property (rd_offer && wr_offer && rd_older |-> !pick_write)
-  else $error("hyd_port: a younger write passed an older read");
-  assert property (rd_offer && wr_offer && wr_older |-> pick_write)
-  else $error("hyd_port: a younger read passed an older write");
+  // Reads first, pressed writes next
+  assert property (rd_offer && !(wr_offer && wr_pressed_q) |-> rd_req_ready)
+  else $error("hyd_port: offered read not taken while no write is pressed");
+  assert property ((wr_offer && !wr_req_ready) [* WriteHoldLimit] ##1 wr_offer |-> wr_req_ready)
+  else $error("hyd_port: write offered %0d cycles in a row not taken", WriteHoldLimit + 1);
+  assert property (rd_offer || wr_offer |-> rd_req_ready || wr_req_ready)
+  else $error("hyd_port: link idle while a request is offered");
   assert property (line_req_valid_o && !line_req_o.write |-> rd_req_valid)
   else $error("hyd_port: read sent while none is offered");
 
