@@ -266,17 +266,28 @@ module hyd_rob_prop #(
   //
   // An entry waits for R once its line is in and every older entry of its ID
   // has started. Its rivals are the entries that had not started when it began
-  // to wait. While it waits, the rivals of any other ID start at most one piece
-  // between them, no more than Entries - 1 pieces start in all, and the engine
-  // never sits idle. Later reads of another ID open chains of their own, which
-  // the second bound covers. Starts are taken from the engine's grant and its
-  // start from an arriving line.
-  localparam int unsigned WaitWidth = $clog2(2 * Entries + 1);
+  // to wait. An entry that opens a chain (no entry of its ID allocated and not
+  // finished) starts a new chain, and any other entry continues a started one.
+  // While an entry waits, the rivals of any other ID start at most one piece
+  // between them, counting only chain openers for a waiting opener, because
+  // started chains take one turn after every two new ones. At most NewBound
+  // pieces start ahead of a waiting opener and StartedBound ahead of any other
+  // entry, and the engine never sits idle. Later reads of another ID open chains
+  // of their own, which the bounds cover. Starts are taken from the engine's
+  // grant and its start from an arriving line, and the end of an entry from the
+  // release with the engine's current entry.
+  localparam int unsigned StreakLimit = 2;
+  localparam int unsigned NewBound = (Entries - 1) + (Entries - 1 + StreakLimit - 1) / StreakLimit;
+  localparam int unsigned StartedBound = (StreakLimit + 1) * (Entries - 1) + StreakLimit;
+  localparam int unsigned WaitWidth = $clog2(StartedBound + 2);
 
   logic [Entries-1:0] started_now;
   logic [Entries-1:0] unstarted_q;
   logic [Entries-1:0][IdBits-1:0] entry_id_q;
   logic [Entries-1:0][Entries-1:0] older_open_q;
+  logic [Entries-1:0] unfinished_q;
+  logic [Entries-1:0] opener_q;
+  logic opens;
   logic [Entries-1:0] waiting;
   logic [Entries-1:0] waiting_q;
   logic [Entries-1:0][Entries-1:0] rivals_q;
@@ -300,6 +311,15 @@ module hyd_rob_prop #(
   assign engine_busy = u_rob.eng_active_q;
 
   always_comb begin
+    opens = 1'b1;
+    for (int unsigned k = 0; k < Entries; k++) begin
+      if (unfinished_q[k] && entry_id_q[k] == alloc_id_i) begin
+        opens = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
     turn_ok  = 1'b1;
     bound_ok = 1'b1;
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -313,7 +333,7 @@ module hyd_rob_prop #(
       for (int unsigned k = 0; k < Entries; k++) begin
         if (started_now[k] && k != e) begin
           waited[e] += 1'b1;
-          if (rivals[e][k]) begin
+          if (rivals[e][k] && (!opener_q[e] || opener_q[k])) begin
             passes[e][entry_id_q[k]] += 1'b1;
           end
         end
@@ -324,7 +344,7 @@ module hyd_rob_prop #(
             turn_ok = 1'b0;
           end
         end
-        if (waited[e] > WaitWidth'(Entries - 1)) begin
+        if (waited[e] > WaitWidth'(opener_q[e] ? NewBound : StartedBound)) begin
           bound_ok = 1'b0;
         end
       end
@@ -338,6 +358,8 @@ module hyd_rob_prop #(
       unstarted_q <= '0;
       entry_id_q <= '0;
       older_open_q <= '0;
+      unfinished_q <= '0;
+      opener_q <= '0;
       waiting_q <= '0;
       rivals_q <= '0;
       passes_q <= '0;
@@ -361,9 +383,14 @@ module hyd_rob_prop #(
         end
       end
       unstarted_q <= unstarted_q & ~started_now;
+      if (release_entry) begin
+        unfinished_q[u_rob.cur_entry] <= 1'b0;
+      end
       if (alloc_i) begin
         unstarted_q[free_idx_o] <= 1'b1;
-        entry_id_q[free_idx_o]  <= alloc_id_i;
+        unfinished_q[free_idx_o] <= 1'b1;
+        opener_q[free_idx_o] <= opens;
+        entry_id_q[free_idx_o] <= alloc_id_i;
         for (int unsigned k = 0; k < Entries; k++) begin
           older_open_q[free_idx_o][k] <= unstarted_q[k] && !started_now[k] &&
               entry_id_q[k] == alloc_id_i;
@@ -451,9 +478,14 @@ module hyd_rob_prop #(
   assert property (release_entry |-> live_q + LiveWidth'(line_valid_i) > lines_owed)
   else $error("entry given back while every taken entry still owes its line");
   assert property (turn_ok)
-  else $error("an ID started two pieces ahead of a waiting entry");
+  else $error("an ID started two pieces of the waiting entry's class ahead of it");
   assert property (bound_ok)
-  else $error("more than %0d pieces started ahead of a waiting entry", Entries - 1);
+  else
+    $error(
+        "more than %0d (opener) or %0d (other) pieces started ahead of a waiting entry",
+        NewBound,
+        StartedBound
+    );
   assert property (progress_ok)
   else $error("engine idle while an entry waits");
 

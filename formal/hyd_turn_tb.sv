@@ -32,6 +32,14 @@ module hyd_turn_tb;
     rst_n = 1'b1;
     repeat (NumPhases * PhaseCycles) @(negedge clk);
     $display("four slots: %0d starts, eight slots: %0d starts", u_four.starts, u_eight.starts);
+    $display("most starts ahead of a new slot: %0d of %0d (four), %0d of %0d (eight)",
+             u_four.u_prop.most_waited[1], u_four.u_prop.NewBound, u_eight.u_prop.most_waited[1],
+             u_eight.u_prop.NewBound);
+    $display("most starts ahead of a started slot: %0d of %0d (four), %0d of %0d (eight)",
+             u_four.u_prop.most_waited[0], u_four.u_prop.StartedBound,
+             u_eight.u_prop.most_waited[0], u_eight.u_prop.StartedBound);
+    $display("started chains given the turn ahead of a new one: %0d (four), %0d (eight)",
+             u_four.u_prop.forced_started, u_eight.u_prop.forced_started);
     $display("PASS turn_properties");
     $finish;
   end
@@ -91,14 +99,16 @@ module hyd_turn_drive #(
   endfunction
 
   int unsigned rate;
+  int unsigned start_rate;
 
   always @(negedge clk_i) begin
     logic [Slots-1:0] idle_busy;
     if ($urandom % 500 == 0) begin
       rate = 10 + $urandom % 90;
+      start_rate = 10 + $urandom % 80;
     end
     idle_busy = u_prop.busy_q & ~u_prop.waiting_q;
-    open = rst_ni && u_prop.room_q && ($urandom % 100) < rate / 2;
+    open = rst_ni && u_prop.room_q && ($urandom % 100) < rate;
     arrive = rst_ni && ($urandom % 100) < rate && pick(idle_busy, arrive_slot);
     if (arrive) begin
       idle_busy[arrive_slot] = 1'b0;
@@ -107,9 +117,22 @@ module hyd_turn_drive #(
     if (wake) begin
       idle_busy[wake_slot] = 1'b0;
     end
-    close = rst_ni && ($urandom % 100) < rate / 4 && pick(idle_busy, close_slot);
-    start = rst_ni && ($urandom % 100) < 60 && (u_prop.turn_valid || arrive || wake);
+
+    // Now and then the woken slot's head arrives in the same cycle
+    if (arrive && !u_prop.fresh_q[arrive_slot] && ($urandom % 20) == 0) begin
+      wake = 1'b1;
+      wake_slot = arrive_slot;
+    end
+    close = rst_ni && ($urandom % 100) < rate / 2 && pick(idle_busy & ~u_prop.fresh_q, close_slot);
     start_wake = 1'($urandom);
+    start = rst_ni && ($urandom % 100) < start_rate;
+
+    // A new chain is woken only when it starts in that cycle
+    if (wake && u_prop.fresh_q[wake_slot] &&
+        !(start && !u_prop.turn_valid && (start_wake || !arrive))) begin
+      wake = 1'b0;
+    end
+    start = start && (u_prop.turn_valid || arrive || wake);
   end
 
   always @(posedge clk_i) begin
@@ -119,7 +142,8 @@ module hyd_turn_drive #(
   end
 
   initial begin
-    rate   = 50;
+    rate = 50;
+    start_rate = 60;
     starts = 0;
   end
 

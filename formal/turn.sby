@@ -4,10 +4,11 @@ eight
 
 [options]
 mode prove
+depth 1
 timeout 600
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 four: read_slang -DFORMAL -DSYNTHESIS -G Slots=4 hyd_port_turn.sv hyd_turn_prop.sv --top hyd_turn_prop

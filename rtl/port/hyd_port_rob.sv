@@ -4,15 +4,16 @@
 // moved into the R queue. The slice returns a whole line in one cycle, which is
 // written into a line-wide RAM, while flops keep the piece and a link to the
 // next entry of the same ARID, so an entry can start on R once its line is in
-// and its predecessor has drained. At each piece boundary the engine serves
-// these chains in turn (hyd_port_turn), and a beat of a line that arrives for
+// and its predecessor has drained. At each piece boundary the engine starts the
+// chain whose turn it is (hyd_port_turn), and a beat of a line that arrives for
 // an idle engine bypasses the RAM.
 //
-// We give each chain a slot for its whole life, so its next entry inherits its
-// place in the turn, and pick the first ready slot from a pointer with a
-// find-first over 64 bits. Unlike a had-its-turn bit with rounds, this also
-// bounds the wait of a chain that has just been served, because new chains
-// cannot keep a round open and no round restarts out of order.
+// We give each chain a slot for its whole life. A chain is new until its first
+// piece starts and started after that, and ready chains queue in the order they
+// became ready, in one FIFO per class. The head of the new FIFO starts unless a
+// started chain waits and the last two starts (bypass starts included) were both
+// of new chains, so a waiting started piece lets at most two first pieces of new
+// chains ahead of each turn of its class.
 module hyd_port_rob #(
     parameter hyd_pkg::hyd_cfg_t Cfg = hyd_pkg::HydArrayCfg
 ) (
