@@ -1759,24 +1759,69 @@ cycles issue. Each bank's pipeline stays under one operation per cycle up to
 a miss rate of about 60%, where the memory port's R channel saturates.
 
 The specification's bound of 40 cycles leaves 30 above the idle hit. Every
-stage where a hit can queue serves its requesters in turn, so a hit waits at
-each for about one turn of the requesters that are busy there and never for
-all older work:
+stage where a hit can queue serves its requesters in turn or by a fixed
+rule, so a hit waits at each for a bounded number of turns and never for all
+older work. The table gives, for each stage, the idle cycles, what a counted
+hit waits for under the paced load, and the longest wait of any counted hit
+in ``load_80_spread`` on the edge build over seeds 1 to 124 (``make
+test-run-load_80_spread.SEED.gate BUILD=edge``), whose load is the heaviest
+of the tests.
 
-* at issue, for the turns ahead of it: those of the other read requesters
-  and the queue head (four in the array build, three in the edge build), of
-  pressed write requesters and of its own port's older reads in the bank.
-  While passes queue in both banks, a bank's slots run pass, request, pass,
-  request, with the passes alternating between the sub-banks, so a turn
-  takes 2 to 4 cycles. That is 8 to 16 cycles with no older read of its port
-  and no pressed write, and 12 to 24 with one of each,
-* for the pass of its MSHR when it merges into a complete one, about 4
-  cycles for each MSHR with reads ahead of it in the bank's rotation and 5
-  from the pass to the return,
-* in the slice's read queues and the response return, each less than half
-  busy, one or two cycles,
-* on R, one line piece of each other ARID with a line ready, which the paced
-  load keeps to a handful.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 60 18
+
+   * - Stage
+     - Idle
+     - Wait under load
+     - Longest
+   * - Port
+     - 1
+     - The port's older read pieces still to be cut, one per cycle, which the
+       pacing keeps to two or three, and at most one pressed write.
+     - 4
+   * - Crossbar
+     - 1
+     - None, because the crossbar never stalls.
+     - 1
+   * - Issue
+     - 0
+     - The turns ahead of it: the other read requesters and the queue head
+       (four in the array build, three in the edge build), pressed and
+       released write requesters, and its own port's older reads in the
+       bank. While passes queue in both banks a turn takes 2 to 4 cycles, so
+       8 to 16 cycles with no older read of its port and no pressed write,
+       and up to 24 with one of each.
+     - 17
+   * - Pipeline
+     - 4
+     - None for a hit in the array. A read that merges into a complete MSHR
+       waits for its pass, about 4 cycles for each MSHR with reads ahead of
+       it in the bank's rotation and 5 from the pass to the response queue.
+     - 10
+   * - Response queue
+     - 1
+     - The port's other two read queues in the slice, in turn, and the
+       slice's turn in the return.
+     - 6
+   * - Return
+     - 1
+     - None beyond the response queue's wait.
+     - 1
+   * - R
+     - 2
+     - The piece in progress, the beats in the R queue and the piece chosen
+       to follow them, one piece of each new chain that became ready before
+       it, and one started piece for every two of those.
+     - 10
+
+The longest waits of the stages add up to 49 cycles, past the bound, but
+they never came together. Among the ten worst hits of each seed, those that
+waited 14 to 17 cycles at issue waited 1 to 5 cycles on R, because the bank
+congestion that holds them also spreads the lines that reach the port. The
+worst hit of those runs waited 30 cycles. The budget by stages therefore does not add up to 40, and the bound
+rests on the paced load and the measured runs (see the known issues in the
+README).
 
 A read that finds no MSHR leaves its read entry for the wait queue and a
 write that waits holds only a write entry, so a port's credits never run out
@@ -1786,13 +1831,17 @@ the worst hit counted from ARVALID. ``load_80`` runs a mixed phase (20% fresh
 lines, memory 40 to 100 cycles), a miss-heavy phase (60% fresh lines, memory
 150 cycles) and a phase where every read and write hits, with bursts of one
 to four lines. Over seeds 1 to 8 (``make test-run-load_80.SEED.gate``) the
-worst hit waited 28 to 36 cycles in the mixed phase, 22 to 28 in the
-miss-heavy phase and 21 to 23 with every access a hit on the array build, and
-28 to 32, 22 to 30 and 21 to 25 on the edge build. ``load_80_scattered``
-starts the load straight after full-line writes of random lines, while the
-slice may still be installing them, and its bursts start at those lines. Over
-seeds 1 to 12 (``make test-run-load_80_scattered.SEED.gate``) its worst hit
-waited 25 to 35 cycles on the array build and 26 to 37 on the edge build.
+worst hit waited 21 to 23, 20 to 22 and 18 to 19 cycles on the array build
+and 21 to 25, 18 to 22 and 18 to 20 on the edge build, in the mixed,
+miss-heavy and all-hit phase. ``load_80_scattered``
+starts the load straight after full-line writes of random lines of the hot
+region, while the slice may still be installing them, and its bursts start at
+those lines. Over seeds 1 to 12 (``make test-run-load_80_scattered.SEED.gate``)
+its worst hit waited 20 to 23 cycles on the array build and 19 to 24 on the
+edge build. ``load_80_spread`` draws its lines over the whole address space, so
+the later lines of most bursts miss. Its worst hit waited 20 to 30 cycles over
+seeds 1 to 124 on the edge build and 19 to 32 over seeds 1 to 60 on the
+array build.
 
 In the miss-heavy phase every MSHR is busy and each freed MSHR is looked up
 again exactly once. A bank of the array build then issues about 0.4 first
@@ -1848,16 +1897,18 @@ LLC design review). We therefore changed the service at every stage together.
 ``dr06_small_caps`` is not run at the paced load of the bound. Its unpaced
 narrow and FIXED bursts keep each port's R channel about 97% busy, and a
 narrow piece holds R for up to 64 beats where the bound assumes two. Its hits
-waited up to 705 cycles in the previous design and wait 82 to 99 cycles in
-``make test`` runs on this one (154 in the coverage build's draw), so it stays
-a known failure.
+waited up to 705 cycles in the previous design and wait 71 to 73 cycles in
+``make test`` runs on this one, so it stays a known failure.
 ``dr06_small_caps_paced`` runs the same small caps under the paced
 full-width load. It gates on the array build. On the edge build every write
 at the caps is written through, and the paced load asks the one shared memory
-port for about 2.4 times the lines it carries. A read can then wait at issue
-behind an older write of its own port to its line, which waits for an MSHR.
-Hits wait up to 57 cycles on seed 3 in ``make test`` and 53 on seed 11 in the
-coverage build's draw, so both runs are known there for their target.
+port for about 2.4 times the lines it carries. A read whose line has an MSHR
+holding an earlier write of the line, whose B came before the read's AR
+handshake, merges into that MSHR and counts as a hit, and it waits until the
+MSHR answers. On seed 3 in ``make test`` such a read waited 50 cycles, 42 of
+them after its lookup, so seeds 3 and 11 (which missed in the coverage build's
+draw before) are known there for their target. Why that MSHR answered so late
+was not traced.
 
 With 24 completion queues of 256 entries (1,536 lines) in distinct page
 colors and two stash ways, every queue line has a stash way of its own in its

@@ -162,8 +162,8 @@ Design-review tests
        through, CNT_DIRTY stays 0, and hit waits stay within the bound. It is
        a known failure. Its unpaced narrow bursts keep R busy, and a narrow
        piece holds R for up to 64 beats, beyond the paced full-width load of
-       the bound, so hits wait one to a few hundred cycles (82 to 99 in
-       ``make test`` runs, 154 in the coverage build's draw).
+       the bound, so hits wait one to a few hundred cycles (71 to 73 in
+       ``make test`` runs).
    * - ``dr06_small_caps_paced``
      - Caps of 0, 1 and 3 for partitions 1 to 3, given to 4 KiB pages in
        turn, under the paced 80% load of ``load_80``: a mixed phase of 6,000
@@ -669,8 +669,8 @@ section of the interface specification, measured as that section defines.
      - Array build only. The specification's flush setup, with the dirty
        lines spread over every set.
 
-The 40-cycle hit bound leaves room on R for one line of each other ARID with
-a piece ready, so it assumes full-width reads. A piece is at most two beats
+The 40-cycle hit bound leaves room on R for a few line pieces ahead of a
+hit, so it assumes full-width reads. A piece is at most two beats
 for a full-width read, but up to 16 beats for a FIXED burst and up to 64 for
 a narrow INCR burst. ``load_80`` and ``dr06_small_caps_paced`` therefore
 offer full-width reads of whole lines.

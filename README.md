@@ -38,8 +38,10 @@ reserved ways and pulse an event output when a completion can be read.
   reservations while others fill in, and a bank yielding at most once between
   two fill passes), in the slice's response queues, in the response return,
   which carries a whole line per cycle to each port, and on R, where same-ID
-  chains take turns at line-piece boundaries. Fill passes of MSHRs with merged
-  reads are offered first.
+  chains are served at line-piece boundaries in the order they became ready,
+  chains that have not sent a piece yet first. Reads go ahead of writes on each
+  port's request link and at issue. Fill passes of MSHRs with merged reads are
+  offered first.
 - Each bank's tag RAM and data array split into two sub-banks, with array
   reservations fixed at issue and kept per sub-bank.
 - 32 MSHRs per slice with secondary-miss merge, full-line writes allocated without a
@@ -101,8 +103,10 @@ There is no release. `make pnr` passes for every unit at both corners on the
 current RTL (see Layout and gate level), and every feature of the specification
 is built and tested at the top level (two rules only in part, listed under known
 issues), with no test showing data corruption or a hang. The array build misses
-400 MHz by 10 ps in the synthesis estimate, and hits wait past the 40-cycle
-bound in `rw3_hit_behind_full_merge` and `dr06_small_caps_paced` (known issues).
+400 MHz by 90 ps in the synthesis estimate, hits that merge into an MSHR wait
+past the 40-cycle bound in `rw3_hit_behind_full_merge` and
+`dr06_small_caps_paced`, and the hit budget of the architecture does not add up
+to the bound by its stages (known issues).
 
 ## Measured results
 
@@ -115,20 +119,23 @@ RTL. Rows marked with another commit were measured on older RTL and not again.
 | figure | target | measured | test and target |
 |---|---|---|---|
 | first R beat of a read hit on an idle slice, after the AR handshake | 10 cycles | 10 cycles on every port, slice and bank | `idle_hit_latency`, `make test` |
-| worst hit wait under 80% random load, mixed phase (20% fresh lines, memory 40 to 100 cycles) | at most 40 cycles | 29 cycles array, 30 edge | `load_80`, `make test` |
-| worst hit wait under 80% load, miss-heavy phase (60% fresh lines, 150-cycle memory) | at most 40 cycles | 26 cycles array, 26 edge | `load_80`, `make test` |
-| worst hit wait under 80% load, every access a hit | at most 40 cycles | 21 cycles array, 21 edge | `load_80`, `make test` |
-| the same worst hits over seeds 1 to 8, mixed, miss-heavy and all-hit phase | at most 40 cycles | 28 to 36, 22 to 28 and 21 to 23 array; 28 to 32, 22 to 30 and 21 to 25 edge | `load_80`, `make test-run-load_80.SEED.gate` |
-| worst hit wait under 80% load straight after full-line writes of random lines, bursts starting at those lines, over seeds 1 to 12 (array: 1,200 lines, 20% fresh, memory 40 to 100 cycles; edge: 800 lines, memory 20 cycles) | at most 40 cycles | 25 to 35 array, 26 to 37 edge | `load_80_scattered`, `make test-run-load_80_scattered.SEED.gate` |
-| worst hits of the mixed and miss-heavy phase counted from ARVALID instead of the handshake | | 29 and 75 cycles array, 30 and 141 edge | `load_80`, `make test` |
-| busiest bank's issue utilization, mixed, miss-heavy and all-hit phase | | 0.50, 0.67 and 0.42 array; 0.73, 0.55 and 0.61 edge | `load_80`, `make test` |
-| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load, mixed and miss-heavy phase | at most 40 cycles | 27 and 26 array (seed 1); 28 and 26 edge (seed 11), **57** and 26 edge (seed 3), both edge runs known | `dr06_small_caps_paced`, `make test` |
-| the same over seeds 1 to 4 | at most 40 cycles | 24 to 27 and 24 to 28 array; 27 to **57** and 20 to 26 edge | `dr06_small_caps_paced`, `make test-run-dr06_small_caps_paced.SEED.gate` |
-| worst hit wait of reads of a line sent with its full-line write, and after its B, every MSHR of the slice busy | at most 40 cycles | **211** and **97** array, **205** and **117** edge (known) | `rw3_hit_behind_full_merge`, `make test` |
+| worst hit wait under 80% random load, mixed phase (20% fresh lines, memory 40 to 100 cycles) | at most 40 cycles | 21 cycles array, 23 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, miss-heavy phase (60% fresh lines, 150-cycle memory) | at most 40 cycles | 22 cycles array, 20 edge | `load_80`, `make test` |
+| worst hit wait under 80% load, every access a hit | at most 40 cycles | 19 cycles array, 20 edge | `load_80`, `make test` |
+| the same worst hits over seeds 1 to 8, mixed, miss-heavy and all-hit phase | at most 40 cycles | 21 to 23, 20 to 22 and 18 to 19 array; 21 to 25, 18 to 22 and 18 to 20 edge | `load_80`, `make test-run-load_80.SEED.gate` |
+| worst hit wait under 80% load straight after full-line writes of random lines of the hot region, bursts starting at those lines, over seeds 1 to 12 (array: 1,200 lines, 20% fresh, memory 40 to 100 cycles; edge: 800 lines, memory 20 cycles) | at most 40 cycles | 20 to 23 array, 19 to 24 edge | `load_80_scattered`, `make test-run-load_80_scattered.SEED.gate` |
+| the same with 800 lines spread over the whole address space and a 20-cycle memory on both builds, over seeds 1 to 124 (edge) and 1 to 60 (array) | at most 40 cycles | 20 to 30 edge, 19 to 32 array | `load_80_spread`, `make test-run-load_80_spread.SEED.gate` |
+| longest wait of any counted hit in each stage of `load_80_spread`, edge seeds 1 to 124: port, crossbar, issue, pipeline, response queue, return, R | | 4, 1, 17, 10, 6, 1 and 10 cycles | `load_80_spread`, `make test-run-load_80_spread.SEED.gate` |
+| worst hits of the mixed and miss-heavy phase counted from ARVALID instead of the handshake | | 21 and 86 cycles array, 23 and 133 edge | `load_80`, `make test` |
+| busiest bank's issue utilization, mixed, miss-heavy and all-hit phase | | 0.50, 0.66 and 0.42 array; 0.72, 0.55 and 0.60 edge | `load_80`, `make test` |
+| worst hit wait with dirty caps 0, 1 and 3 under the paced 80% load, mixed and miss-heavy phase | at most 40 cycles | 20 and 22 array (seed 1); 23 and 21 edge (seed 11), **50** and 18 edge (seed 3), both edge runs known | `dr06_small_caps_paced`, `make test` |
+| the same over seeds 1 to 4 | at most 40 cycles | 20 to 24 and 19 to 22 array; 21 to **50** and 18 to 21 edge | `dr06_small_caps_paced`, `make test-run-dr06_small_caps_paced.SEED.gate` |
+| worst hit wait of reads of a line sent after its full-line write's B, every MSHR of the slice busy (the reads sent with the write are raced and not counted; they waited up to 220 cycles) | at most 40 cycles | **91** array, **122** edge (known) | `rw3_hit_behind_full_merge`, `make test` |
 | B of a full-line write to a set that the other ports read back to back, while its port writes another set every 20 cycles | progress (the test allows 2,000 cycles) | 50 cycles array, 47 edge | `rw1_write_behind_set_reads`, `make test` |
-| worst B of a 16-byte write to an uncached line that another port, or its own, polls with 8 reads in flight | progress (the test allows 2,000 cycles) | 82 cycles array, 81 edge | `uncached_write_under_polling`, `make test` |
+| worst B of a 16-byte write to an uncached line that another port, or its own, polls with 8 reads in flight | progress (the test allows 2,000 cycles) | 82 cycles array, 86 edge | `uncached_write_under_polling`, `make test` |
+| 16-byte writes to two lines of one bank that another port polls with misses, fill reads of each line between its write's AW handshake and B, over seeds 1 to 8 | at most one (the miss in flight) | at most 1; worst B 87 to 106 cycles array, 92 to 139 edge | `polled_line_writes`, `make test-run-polled_line_writes.SEED.gate` |
 | hit of another ARID behind a returning miss with 16 same-ID hits queued | at most one line of the chain, 13 cycles | 13 cycles | `rr1_arid_fairness`, `make test` |
-| read hit behind four writes of its own port to one busy bank | one turn per busy requester, 17 cycles | 15 cycles | `rr4_read_passes_writes`, `make test` |
+| read hit behind four writes of its own port to one busy bank | one turn per busy requester, 17 cycles array, 15 edge | 14 cycles array, 12 edge | `rr4_read_passes_writes`, `make test` |
 | B of a stash-window write after WLAST, no other traffic | at most 12 cycles | 6 cycles | `window_ack_latency`, `make test` |
 | completion-queue reads that hit, 24 queues of 256 entries, 60% background load | at least 99.5% of 50,000 | 100% of 50,000 (b884b12); 100% of the test list's 5,000 on this RTL | `cq_hit_rate`, `make cq-hit-rate`; `cq_hit_rate_short`, `make test` |
 | FLUSH_ALL to last B, 2,048 dirty lines per slice, 60-cycle memory | at most 4,400 cycles | 4,169 spread over all sets, 4,169 packed into eight colors | `flush_target`, `dr14_flush_packed`, `make test` |
@@ -138,8 +145,8 @@ RTL. Rows marked with another commit were measured on older RTL and not again.
 | read waiting for an MSHR behind every other waiter, 300-cycle memory | at most 3,400 cycles array, 2,720 edge | 3,151 array, 2,477 edge | `hr2_mshr_reservation`, `make test` |
 | fill read of another line while 5 to 10 fills of one slice wait for write-back B's of 600 to 700 cycles, after its AR | as with nothing waiting (8 cycles) | 11 cycles | `fills_behind_many_writebacks`, `make test` |
 | fill read that waited for a write-back's B, after that B | as soon as the B returns | at most 4 cycles | `fills_behind_many_writebacks`, `make test` |
-| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 10 ps**, 1,791,124 cells, 359,760 flops | `make synth` |
-| edge build, same | 2.5 ns met | met with 42 ps to spare, 850,892 cells, 167,438 flops | `make synth` |
+| array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 90 ps**, 1,804,467 cells, 363,388 flops | `make synth` |
+| edge build, same | 2.5 ns met | met with 68 ps to spare, 859,354 cells, 170,017 flops | `make synth` |
 | RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.7% of 1,862 line points, 98.3% of 2,744 branches (with the unit testbenches 98.2% of 3,162 and 97.8% of 4,690) | `make coverage` |
 | test plan cover points met | every one | 62 of 62 | `make coverage` |
 | mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
@@ -148,24 +155,24 @@ The synthesis figures are the tool's estimate after buffering. `make synth` also
 writes `units.txt` for each build, with the cells (from a second run that keeps
 every module apart), flops, macros and worst slack of every unit, by ideal
 clocks before repair, which only ranks the units. The array build's worst path
-in the estimate runs from a slice's partition dirty counters into its MSHR
-file's poison bits, and the edge build's from a slice's stash counters into a
-bank's S2 state register. The edge build's units:
+in the estimate runs from a slice's stash counters into a bank's S2 state
+register, and the edge build's from a bank's sub-bank read register into its
+S2 state register. The edge build's units:
 
 | unit (instances) | cells | flops | macros | worst slack before repair |
 |---|---|---|---|---|
-| requester port (3) | 181,735 | 38,823 | 24 | -591 ps |
-| request crossbar (1) | 6,739 | 2,178 | 0 | 743 ps |
-| response return (1) | 3,271 | 1,620 | 0 | 1,304 ps |
-| slice bank (4) | 227,692 | 50,471 | 448 | -1,178 ps |
-| slice MSHR file (2) | 94,738 | 14,044 | 72 | -896 ps |
-| slice response queues (2) | 111,638 | 31,740 | 0 | 96 ps |
-| slice write-back buffer (2) | 16,581 | 4,115 | 52 | -34 ps |
-| rest of the slices (2) | 123,796 | 11,149 | 0 | -532 ps |
-| memory port (1) | 38,601 | 8,381 | 0 | 79 ps |
-| registers (1) | 20,466 | 4,912 | 0 | 28 ps |
-| top (1) | 18,170 | 5 | 0 | 799 ps |
-| all | 843,427 | 167,438 | 596 | -1,178 ps |
+| requester port (3) | 192,285 | 41,466 | 24 | -651 ps |
+| request crossbar (1) | 6,021 | 2,178 | 0 | 883 ps |
+| response return (1) | 3,262 | 1,620 | 0 | 1,249 ps |
+| slice bank (4) | 229,557 | 50,408 | 448 | -848 ps |
+| slice MSHR file (2) | 93,530 | 14,044 | 72 | -1,125 ps |
+| slice response queues (2) | 112,384 | 31,740 | 0 | 169 ps |
+| slice write-back buffer (2) | 16,670 | 4,113 | 52 | -36 ps |
+| rest of the slices (2) | 121,430 | 11,149 | 0 | -590 ps |
+| memory port (1) | 38,881 | 8,382 | 0 | 136 ps |
+| registers (1) | 20,538 | 4,912 | 0 | 29 ps |
+| top (1) | 18,770 | 5 | 0 | 872 ps |
+| all | 853,328 | 170,017 | 596 | -1,125 ps |
 
 `.ci/run` in a clean clone of 21ac950 gave: lint 4 passed; test on the array
 build 246 passed (unit testbenches included); test on the edge build 136
@@ -245,8 +252,12 @@ flops and keep 40% on both sides, and `syn/hyd.sdc` lists them. The port's line
 requests and the slice's credits, read lines and acknowledges would qualify once
 they leave flops.
 
-The figures below come from `make pnr PNR_CORES=4` on bf5ae63, whose RTL and
-constraints differ from the current commit's in comments only, on a machine shared with other jobs. Slack is
+The port and slice rows come from `make pnr PNR_UNITS=port PNR_CORES=4` on
+61092c0 and `make pnr PNR_UNITS=slice PNR_CORES=4` on 53a6c2e, whose RTL of
+those units and constraints are the current commit's. The other rows come from
+`make pnr PNR_CORES=4` on bf5ae63, whose RTL of those units and constraints
+differ from the current commit's in comments only. Every run shared the
+machine with other jobs. Slack is
 given in ps and every net is routed. The tree columns give the earliest and
 latest rising clock edge at the registers at each corner, from
 `6_clock_latency_WC.rpt` and `6_clock_latency_BC.rpt` in each unit's reports,
@@ -254,10 +265,10 @@ and the run time is the sum of the flow's steps.
 
 | unit | cells | router DRC | WC setup | WC hold | WC recovery / removal | BC setup | BC hold | BC recovery / removal | WC tree | BC tree | run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| port | 51,713 | 0 | +135 | +43 | +816 / +90 | +407 | +26 | +1,060 / +58 | 135 to 241 | 84 to 136 | 2.1 min |
+| port | 52,855 | 0 | +261 | +36 | +754 / +92 | +426 | +21 | +1,031 / +57 | 148 to 266 | 85 to 150 | 4.8 min |
 | xbar | 54,487 | 0 | +42 | +45 | +999 / +93 | +247 | +18 | +1,130 / +65 | 225 to 264 | 118 to 161 | 0.9 min |
 | rsp (response return) | 44,896 | 0 | +7 | +86 | +647 / +100 | +258 | +9 | +965 / +56 | 169 to 225 | 104 to 149 | 1.1 min |
-| slice | 515,353 | 0 | +55 | +45 | +391 / +221 | +494 | +22 | +897 / +84 | 286 to 447 | 190 to 278 | 13.0 min |
+| slice | 505,320 | 0 | +28 | +54 | +402 / +203 | +506 | +22 | +876 / +89 | 317 to 460 | 185 to 274 | 11.8 min |
 | mem | 23,342 | 0 | +134 | +32 | +1,039 / +61 | +299 | +30 | +1,167 / +44 | 106 to 187 | 61 to 105 | 0.4 min |
 | regs | 43,660 | 0 | +99 | +48 | +683 / +52 | +273 | +30 | +991 / +34 | 144 to 226 | 81 to 123 | 0.9 min |
 | reset_sync | 114 | 0 | +94 | +67 | not timed (its input is the asynchronous reset) | +178 | +19 | not timed | 19 to 22 | 10 to 11 | 0.1 min |
@@ -268,10 +279,12 @@ on purpose to help data paths, and the layout bounds that skew to 150 ps (see
 `tools/README.rst`). Without the bound the slice's register clocks spread from
 about 240 to 620 ps at WC, its hold repair padded the split inputs up to the
 latest of them, and those pads cost the inputs' setup paths into the issue
-stage up to 66 ps on this RTL. With it the slice's worst setup path at WC runs
-from the crossbar's requests (`req_i`) into the issue stage's ordering
-register (`older_q`) with 55 ps to spare, and hold repair inserted about 84,000
-buffers. The response return's worst setup path is its read-ready feedthrough
+stage up to 66 ps on an earlier RTL. With it the slice's worst setup path at
+WC runs from the crossbar's requests (`req_i`) into a bank's S1 data register
+(`s1_data_q`) with 28 ps to spare, and hold repair inserted about 70,500
+buffers. The port's worst setup path at WC runs from the registers'
+configuration (`reg_cfg_i`) into its write request queue, with 261 ps to
+spare. The response return's worst setup path is its read-ready feedthrough
 (`slice_rd_valid_i` to `slice_rd_ready_o`), which keeps 40% of the period on
 both sides, with 7 ps to spare. With the bound the earliest register clocks at
 BC of the crossbar (118 ps), the response return (104 ps) and the registers
@@ -284,50 +297,60 @@ flops) and runs it. `idle_hit_latency` passes on the netlist (10 cycles, the
 same `MEASURE` lines as in RTL simulation), and started from X the netlist leaves
 reset with all 76 control outputs known in each of the 2,000 cycles checked.
 `make gate-units` proves the routed netlists of the units equal to their RTL at
-the reduced configuration. It passed for the layouts in the table above. The proof of the whole reduced top was not run
+the reduced configuration. It passed for each layout in the table above, for
+the port and the slice on the runs named there. The proof of the whole reduced top was not run
 again, because it was killed for memory at over 10 GB before.
 
 ## Known issues
 
 Each of these is open.
 
-- The array build misses 400 MHz by 10 ps in the synthesis estimate (`make
-  synth`), on a path from a slice's partition dirty counters into its MSHR
-  file's poison bits. Runs of the estimate on nearly the same RTL put the
-  worst path elsewhere in the slice (stash counters into the S2 state
-  register, 60 ps) so the figure moves by tens of ps between netlists. The
-  edge build meets with 42 ps.
-- The slice's clock tree allowance of 700 ps rests on three layouts, whose
-  latest register clocks at WC came 653, 480 and (with the skew bounded) 447 ps
-  after the edge. The earliest arrivals between units are BC figures and are
-  used at WC as well, where the slice's capture clocks come 286 to 447 ps after
-  the edge, and its hold repair inserted about 84,000 buffers. The slice's
+- The array build misses 400 MHz by 90 ps in the synthesis estimate (`make
+  synth`), on a path from a slice's stash counters into a bank's S2 state
+  register. Runs of the estimate on nearly the same slice RTL put the worst
+  path into the MSHR file's poison bits (10 ps) or on the same stash path
+  (60 ps), so the figure moves by tens of ps between netlists. The edge build
+  meets with 68 ps. The reduced slice's layout meets WC setup with 28 ps.
+- The slice's clock tree allowance of 700 ps rests on four layouts, whose
+  latest register clocks at WC came 653, 480 and (with the skew bounded) 447
+  and 460 ps after the edge. The earliest arrivals between units are BC figures
+  and are used at WC as well, where the slice's capture clocks come 317 to 460
+  ps after the edge, and its hold repair inserted about 70,500 buffers. The slice's
   setup margin depends on the tree: the same RTL failed WC setup by 66 ps
   without the skew bound. The reduced slice places 96 data macros, because
   each sub-bank of 64 lines takes 24 of the small macros.
 - With dirty caps of 0, 1 and 3 and unpaced narrow bursts that keep each port's
-  R channel nearly always busy, hits wait one to a few hundred cycles (99
-  array and 82 edge in `make test`, 154 in the coverage build's draw,
-  `dr06_small_caps`, known). A narrow piece holds R for
+  R channel nearly always busy, hits wait one to a few hundred cycles (73
+  array and 71 edge in the runs of seed 1, `dr06_small_caps`, known). A narrow piece holds R for
   up to 64 beats, and the bound assumes the paced full-width load.
 - `dr06_small_caps_paced` misses the 40-cycle bound on the edge build on
-  seeds 1 and 3 (42 and 57 cycles in the mixed phase in `make test`) and on
-  seed 11 in the coverage build's draw (53), while seeds 2, 4 and 11 meet it
-  in `make test`. Seeds 3 and 11 are listed as known for that miss only. With
-  caps 0, 1 and 3 every write is written through, and the paced 80% load asks the one shared memory
-  port for about 2.4 times the lines it carries. A read then waits at issue
-  behind an older write of its own port to its line, which waits for an
-  MSHR. Letting the read pass such a write was reviewed and not built (TR-12
-  and TR-13 in `doc/design_review.rst`). The array build meets the bound in
-  this test.
-- A read sent right behind a full-line write of its own port to its line
-  waits for that write, and while every MSHR of the slice is busy the write
-  waits for one, so such reads, which count as hits, wait up to 211 cycles in
-  `rw3_hit_behind_full_merge` (known). In the same test, reads of a line whose
-  full-line write has its B but not yet its fill pass find the MSHR's merge
-  slots full and wait in the wait queue behind the bank's
-  misses, up to 117 cycles (RW-3 in `doc/design_review.rst`). Holding such a
-  read in its entry until the MSHR's pass was proposed and not built.
+  seed 3 (50 cycles in the mixed phase, `make
+  test-run-dr06_small_caps_paced.3.known BUILD=edge`), while seeds 1, 2, 4 and
+  11 meet it. Seeds 3 and 11 (which missed in the coverage build's draw
+  before) are listed as known for that miss only. With caps 0, 1 and 3 every
+  write is written through, and the paced 80% load asks the one shared memory
+  port for about 2.4 times the lines it carries. The read of seed 3 finds an
+  MSHR of its line that holds an earlier write of the line, whose B came
+  before the read's AR handshake, so no write races it and it counts as a
+  hit. It merges into that MSHR and is answered 42 cycles after its lookup.
+  Why the MSHR answered so late was not traced. The array build meets the
+  bound in this test.
+- Reads of a line whose full-line write has its B but not yet its fill pass
+  count as hits, and while every MSHR of the slice is busy those that find the
+  MSHR's merge slots full wait in the wait queue behind the bank's misses, up
+  to 91 cycles on the array build and 122 on the edge build in
+  `rw3_hit_behind_full_merge` (known, RW-3 in `doc/design_review.rst`).
+  Holding such a read in its entry until the MSHR's pass was proposed and not
+  built. The reads of the same test sent right behind the write wait for it
+  too (up to 220 cycles), but a write of their line is in flight, so they are
+  not counted.
+- The hit budget of the architecture (Budgets, Load) does not add up to the
+  40-cycle bound by its stages. The longest waits of the stages in
+  `load_80_spread` (edge, seeds 1 to 124) add up to 49 cycles, the issue
+  stage's turns alone can reach 24 cycles by rule, and a read that merges
+  into a complete MSHR waits for its pass. The bound holds in every load test
+  run (worst 32 cycles, `load_80_spread` array seed 1), so it rests on the
+  paced load and the measured seeds, not on a sum of stage limits.
 - A steady pattern of partial writes in a fill pass's sub-bank can keep the
   pass from issuing while the writes go on (TR-8). It was found by reasoning
   and not reproduced, and the rule proposed for it was not built because its
@@ -339,15 +362,18 @@ Each of these is open.
 - Writes have no bound under load. A write joins the turns once its
   requester's oldest pending entry has waited 32 cycles, so under a steady
   stream of reads it issues about one rotation later, and `rw1_write_behind_set_reads`
-  is the only directed case (B after 50 cycles).
+  is the only directed case (B after 50 cycles). On each port's request link a
+  write also waits while reads are offered, up to 16 cycles in a row, and no
+  load test reports the writes' B.
 - The Murphi pipeline model still has a single rotation at issue with fill
   passes always first. Reads ahead of writes, the turn owner, the fill-in
   rotation, the released writes' turns and the fill pass's yield are not
   modelled, and `make model` was not run after the changes.
-- Turns on R are taken by same-ID chains. An ARID whose reads have all drained
-  and that reads again starts a new chain, which may take a slot ahead of a
-  waiting chain, so the bound is one piece per other chain rather than per
-  other ARID.
+- On R, new chains go ahead of started ones, at most two in a row, so a piece
+  of a started chain (a later line of a burst, or a read behind an older read
+  of its ARID) can wait for up to about three pieces for every started chain
+  ahead of it, and for longer with narrow 64-beat first pieces. No test
+  measures that wait; the turn proof bounds it in starts.
 - The pipeline model's counterexample of two accesses in one sub-bank (case
   26 in `model/README.rst`) has no directed test of its own yet. The
   `rr2_*` tests cover the same rule with hits around a fill pass.
