@@ -264,7 +264,7 @@ those, and at most one more started piece, but never for the rest of another
 burst or for a run of same-ID reads that a returning miss releases together.
 A piece of a started chain waits for one piece of each started chain that
 became ready before it, and for at most two first pieces of new chains before
-each of those. No piece waits for ever. A piece is at most two beats for a
+each of those and before its own. No piece waits for ever. A piece is at most two beats for a
 full-width read, but up to 16 beats for a FIXED burst and up to 64 for a
 narrow INCR burst.
 
