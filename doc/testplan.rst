@@ -314,7 +314,9 @@ Design-review tests
    * - ``rw3_hit_behind_full_merge``
      - A 150-cycle memory, and the other ports keep 48 misses of one bank in
        flight so every MSHR of the slice is busy and misses queue. In 16
-       rounds port 0 writes a line X of that bank whole and sends six reads
+       rounds, each started once three quarters of the MSHRs are busy and a
+       quarter as many misses again wait (within 2,000 cycles, or the round
+       counts as an error), port 0 writes a line X of that bank whole and sends six reads
        of X with their own IDs, right behind the write in every other round
        and after its B in the others. A read sent with the write is accepted
        before the write's B, so it is raced and does not count, and the test

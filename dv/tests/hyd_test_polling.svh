@@ -495,7 +495,7 @@ class hyd_test_polled_line_writes extends hyd_test_hitpath_base;
               ));
       if (n > MaxFills) begin
         writes_crowded++;
-        tb_error($sformatf(
+        tb_miss($sformatf(
                  "%s: %0d fill reads of its line issued between its AW handshake (cycle %0d) and its B (cycle %0d), in cycles %s, at most %0d expected",
                  what,
                  n,

@@ -259,6 +259,7 @@ class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
   // Misses in flight from the other ports, half as many again as the slice has MSHRs
   localparam int unsigned ReadDepth = (3 * Cfg.NumMshrs / 2) / (NumReq - 1);
   localparam bit [ReqIdWidth-1:0] FirstProbeId = 8'h20;
+  localparam int unsigned FillWaitLimit = 2000;
   localparam bit [ReqIdWidth-1:0] FirstReadId = 8'h40;
 
   // Reads sent with the write, and after its B
@@ -339,11 +340,18 @@ class hyd_test_rw3_hit_behind_full_merge extends hyd_test_rw_base;
 
     x = fresh_line(0, 0);
     l = line_of(x);
-    busy = fills_outstanding(0);
-    waiting = 0;
-    for (int p = 1; p < NumReq; p++) waiting += env.req[p].rd_out.size();
-    waiting -= busy;
-    if (busy < 3 * Cfg.NumMshrs / 4 || waiting < Cfg.NumMshrs / 4) thin_rounds++;
+
+    // The round starts once the other ports' misses fill the slice again, so that
+    // every round begins with the MSHRs busy and misses queued
+    for (int unsigned cycle = 0; cycle <= FillWaitLimit; cycle++) begin
+      busy = fills_outstanding(0);
+      waiting = 0;
+      for (int p = 1; p < NumReq; p++) waiting += env.req[p].rd_out.size();
+      waiting -= busy;
+      if (busy >= 3 * Cfg.NumMshrs / 4 && waiting >= Cfg.NumMshrs / 4) break;
+      if (cycle == FillWaitLimit) thin_rounds++;
+      else env.wait_cycles(1);
+    end
     w = write_id(0, x, 8'h01);
     if (after_b) env.wait_txn(w);
     for (int k = 0; k < ProbeReads; k++) reads.push_back(read_id(0, x, FirstProbeId + 8'(k)));

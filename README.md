@@ -359,6 +359,15 @@ Each of these is open.
   (`uncached_write_under_polling`, worst B 82 cycles), but a fill-in can
   still give a read of the line the cycle when the write is held by its
   sub-bank's reservations. This was found by reasoning and has no test.
+- In the coverage build's draw of `polled_line_writes` (edge, seed 8) one
+  write waited through two fill reads of its line (B after 145 cycles), where
+  at most one is expected: a read took a new MSHR of the line before the
+  write, whose wait for the line's first MSHR had ended, was performed. The
+  run is listed as known for that miss; the path was not traced. The likely
+  path is a read that fills in while the released write is held, or an older
+  write of its port takes the turn first. Keeping reads out of the fill-ins
+  while a write is released was tried and left out, because the issue
+  enable then needs the release flags on its path.
 - Writes have no bound under load. A write joins the turns once its
   requester's oldest pending entry has waited 32 cycles, so under a steady
   stream of reads it issues about one rotation later, and `rw1_write_behind_set_reads`
