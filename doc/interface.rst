@@ -264,9 +264,9 @@ those, and at most one more started piece, but never for the rest of another
 burst or for a run of same-ID reads that a returning miss releases together.
 A piece of a started chain waits for one piece of each started chain that
 became ready before it, and for at most two first pieces of new chains before
-each of those and before its own. No piece waits for ever. A piece is at most two beats for a
-full-width read, but up to 16 beats for a FIXED burst and up to 64 for a
-narrow INCR burst.
+each of those and before its own. No piece waits for ever. A piece is at most
+two beats for a full-width read, but up to 16 beats for a FIXED burst and up
+to 64 for a narrow INCR burst.
 
 For example, port 0 has a read miss with ID 2 and 16 one-line hits with ID 2
 behind it, and a hit with ID 9 becomes ready just as the miss returns. The 17
