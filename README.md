@@ -112,9 +112,8 @@ to the bound by its stages (known issues).
 
 Each figure comes from the make target in the last column (for tests, the test's
 `MEASURE` lines). Test and coverage figures come from `.ci/run` in a clean
-clone of 21ac950, whose RTL differs from the current commit's in comments only,
-and the figures over several seeds from the make targets named, run on the same
-RTL. Rows marked with another commit were measured on older RTL and not again.
+clone of f86894d, whose RTL is the current commit's, and the figures over
+several seeds from the make targets named, run on the same RTL. Rows marked with another commit were measured on older RTL and not again.
 
 | figure | target | measured | test and target |
 |---|---|---|---|
@@ -132,7 +131,7 @@ RTL. Rows marked with another commit were measured on older RTL and not again.
 | the same over seeds 1 to 4 | at most 40 cycles | 20 to 24 and 19 to 22 array; 21 to **50** and 18 to 21 edge | `dr06_small_caps_paced`, `make test-run-dr06_small_caps_paced.SEED.gate` |
 | worst hit wait of reads of a line sent after its full-line write's B, every MSHR of the slice busy (the reads sent with the write are raced and not counted; they waited up to 220 cycles) | at most 40 cycles | **91** array, **122** edge (known) | `rw3_hit_behind_full_merge`, `make test` |
 | B of a full-line write to a set that the other ports read back to back, while its port writes another set every 20 cycles | progress (the test allows 2,000 cycles) | 50 cycles array, 47 edge | `rw1_write_behind_set_reads`, `make test` |
-| worst B of a 16-byte write to an uncached line that another port, or its own, polls with 8 reads in flight | progress (the test allows 2,000 cycles) | 82 cycles array, 86 edge | `uncached_write_under_polling`, `make test` |
+| worst B of a 16-byte write to an uncached line that another port, or its own, polls with 8 reads in flight | progress (the test allows 2,000 cycles) | 82 cycles array, 81 edge | `uncached_write_under_polling`, `make test` |
 | 16-byte writes to two lines of one bank that another port polls with misses, fill reads of each line between its write's AW handshake and B, over seeds 1 to 8 | at most one (the miss in flight) | at most 1; worst B 87 to 106 cycles array, 92 to 139 edge | `polled_line_writes`, `make test-run-polled_line_writes.SEED.gate` |
 | hit of another ARID behind a returning miss with 16 same-ID hits queued | at most one line of the chain, 13 cycles | 13 cycles | `rr1_arid_fairness`, `make test` |
 | read hit behind four writes of its own port to one busy bank | one turn per busy requester, 17 cycles array, 15 edge | 14 cycles array, 12 edge | `rr4_read_passes_writes`, `make test` |
@@ -147,9 +146,9 @@ RTL. Rows marked with another commit were measured on older RTL and not again.
 | fill read that waited for a write-back's B, after that B | as soon as the B returns | at most 4 cycles | `fills_behind_many_writebacks`, `make test` |
 | array build at 400 MHz, slow corner, synthesis estimate of the layout | 2.5 ns met | **missed by 90 ps**, 1,804,467 cells, 363,388 flops | `make synth` |
 | edge build, same | 2.5 ns met | met with 68 ps to spare, 859,354 cells, 170,017 flops | `make synth` |
-| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.7% of 1,862 line points, 98.3% of 2,744 branches (with the unit testbenches 98.2% of 3,162 and 97.8% of 4,690) | `make coverage` |
+| RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.7% of 1,879 line points, 98.3% of 2,746 branches (with the unit testbenches 98.2% of 3,187 and 97.8% of 4,700) | `make coverage` |
 | test plan cover points met | every one | 62 of 62 | `make coverage` |
-| mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
+| mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30), m35 with its new test | `make mutants` |
 
 The synthesis figures are the tool's estimate after buffering. `make synth` also
 writes `units.txt` for each build, with the cells (from a second run that keeps
@@ -174,17 +173,24 @@ S2 state register. The edge build's units:
 | top (1) | 18,770 | 5 | 0 | 872 ps |
 | all | 853,328 | 170,017 | 596 | -1,125 ps |
 
-`.ci/run` in a clean clone of 21ac950 gave: lint 4 passed; test on the array
-build 246 passed (unit testbenches included); test on the edge build 136
-passed; elab 3 passed; formal 20 passed; coverage 385 passed, with 98.7% of
-1,862 line points and 98.3% of 2,744 branches hit by the top-level tests of
-both builds and 62 of 62 cover points met; mutants 30 passed (25 killed, 4
-proved equivalent, 1 waived). In all 824 passed and 0 failed in 30 minutes. The
-runs listed as known failed on their targets only: `dr06_small_caps` on both
-builds, `rw3_hit_behind_full_merge` on both builds, and `dr06_small_caps_paced`
-on the edge build (seed 3 in the test step, seed 11 in the coverage step's
-draw, each passing in the other step). The later commits change comments and
-documents.
+`.ci/run` in a clean clone of f86894d gave: lint 4 passed; test on the array
+build 253 passed (unit testbenches included); test on the edge build 146
+passed; elab 3 passed; formal 20 passed; coverage 402 passed, with 98.7% of
+1,879 line points and 98.3% of 2,746 branches hit by the top-level tests of
+both builds (with the unit testbenches 98.2% of 3,187 and 97.8% of 4,700) and
+62 of 62 cover points met; mutants 29 passed and 1 failed. In all 857 passed
+and 1 failed in 35 minutes. The failure was mutant m35, which survived its
+listed test (`rel_soak` on the edge build, seed 11) on this RTL. Run against
+`rel_soak` on the array build, seed 1, it fails with data errors, so its row
+now names that test, and `dv/mutants/run.sh m35` then killed it. The runs
+listed as known failed on their targets only: `dr06_small_caps` on both
+builds (73 and 71 cycles in the test step, 76 and 67 in the coverage step's
+draw), `rw3_hit_behind_full_merge` on both builds (seed 1 in the test step,
+91 and 122 cycles, and seed 2 in the coverage step's draw, 116 and 121),
+`dr06_small_caps_paced` on the edge build (seed 3 in the test step, 50
+cycles, passing in the coverage step's draw) and `polled_line_writes` on the
+edge build (seed 8 in the coverage step's draw, passing in the test step).
+The later commits change documents and the mutant table.
 
 ## Layout and gate level
 
