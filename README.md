@@ -112,7 +112,7 @@ to the bound by its stages (known issues).
 
 Each figure comes from the make target in the last column (for tests, the test's
 `MEASURE` lines). Test and coverage figures come from `.ci/run` in a clean
-clone of f86894d, whose RTL is the current commit's, and the figures over
+clone of c6b58fa, whose RTL is the current commit's, and the figures over
 several seeds from the make targets named, run on the same RTL. Rows marked with another commit were measured on older RTL and not again.
 
 | figure | target | measured | test and target |
@@ -148,7 +148,7 @@ several seeds from the make targets named, run on the same RTL. Rows marked with
 | edge build, same | 2.5 ns met | met with 68 ps to spare, 859,354 cells, 170,017 flops | `make synth` |
 | RTL line and branch points hit, top-level tests of both builds (Verilator) | 90% | 98.7% of 1,879 line points, 98.3% of 2,746 branches (with the unit testbenches 98.2% of 3,187 and 97.8% of 4,700) | `make coverage` |
 | test plan cover points met | every one | 62 of 62 | `make coverage` |
-| mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30), m35 with its new test | `make mutants` |
+| mutants killed | every row killed or proved equivalent | 25 killed, 4 proved equivalent, 1 waived (of 30) | `make mutants` |
 
 The synthesis figures are the tool's estimate after buffering. `make synth` also
 writes `units.txt` for each build, with the cells (from a second run that keeps
@@ -173,24 +173,24 @@ S2 state register. The edge build's units:
 | top (1) | 18,770 | 5 | 0 | 872 ps |
 | all | 853,328 | 170,017 | 596 | -1,125 ps |
 
-`.ci/run` in a clean clone of f86894d gave: lint 4 passed; test on the array
+`.ci/run` in a clean clone of c6b58fa gave: lint 4 passed; test on the array
 build 253 passed (unit testbenches included); test on the edge build 146
 passed; elab 3 passed; formal 20 passed; coverage 402 passed, with 98.7% of
 1,879 line points and 98.3% of 2,746 branches hit by the top-level tests of
 both builds (with the unit testbenches 98.2% of 3,187 and 97.8% of 4,700) and
-62 of 62 cover points met; mutants 29 passed and 1 failed. In all 857 passed
-and 1 failed in 35 minutes. The failure was mutant m35, which survived its
-listed test (`rel_soak` on the edge build, seed 11) on this RTL. Run against
-`rel_soak` on the array build, seed 1, it fails with data errors, so its row
-now names that test, and `dv/mutants/run.sh m35` then killed it. The runs
-listed as known failed on their targets only: `dr06_small_caps` on both
-builds (73 and 71 cycles in the test step, 76 and 67 in the coverage step's
-draw), `rw3_hit_behind_full_merge` on both builds (seed 1 in the test step,
-91 and 122 cycles, and seed 2 in the coverage step's draw, 116 and 121),
+62 of 62 cover points met; mutants 30 passed (25 killed, 4 proved equivalent,
+1 waived). In all 858 passed and 0 failed in 34 minutes. The runs listed as
+known failed on their targets only: `dr06_small_caps` on both builds (73 and
+71 cycles in the test step, 76 and 67 in the coverage step's draw),
+`rw3_hit_behind_full_merge` on both builds (seed 1 in the test step, 91 and
+122 cycles, and seed 2 in the coverage step's draw, 116 and 121),
 `dr06_small_caps_paced` on the edge build (seed 3 in the test step, 50
 cycles, passing in the coverage step's draw) and `polled_line_writes` on the
-edge build (seed 8 in the coverage step's draw, passing in the test step).
-The later commits change documents and the mutant table.
+edge build (seed 8 in the coverage step's draw, passing in the test step). An
+earlier clean run on f86894d, with the same RTL and tests, failed only mutant
+m35, which survived its former test (`rel_soak` on the edge build, seed 11);
+its row now names `rel_soak` on the array build, which kills it. The later
+commits change documents.
 
 ## Layout and gate level
 
