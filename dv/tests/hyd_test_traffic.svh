@@ -87,6 +87,7 @@ typedef struct {
 
 class hyd_test_load_80 extends hyd_test_base;
   localparam int unsigned WorstHits = 10;
+  localparam int unsigned NumStages = 7;
 
   int unsigned warm_lines = 8192;
   int unsigned phase_a_cycles = 12000;
@@ -230,11 +231,25 @@ class hyd_test_load_80 extends hyd_test_base;
                      count[0], count[1], count[2]);
   endfunction
 
+  // Trace of a hit's first line and the cycles of each stage (port, crossbar, issue,
+  // pipeline, response queue, return, R), if the probes saw it at every stage
+  function bit hit_stages(hyd_axi_txn t, output hyd_perf_probe_pkg::hyd_read_trace_t r,
+                          output longint stage[NumStages]);
+    if (!hyd_perf_probe_pkg::find_read(t.port, longint'(t.first_line()), t.t_ax, t.t_first_r, r) ||
+        r.slice_in < 0 || r.issue_last < 0 || r.rsp_push < 0 || r.slice_out < 0 || r.port_in < 0) begin
+      return 0;
+    end
+    stage = '{r.port_out - t.t_ax, r.slice_in - r.port_out, r.issue_last - r.slice_in,
+              r.rsp_push - r.issue_last, r.slice_out - r.rsp_push, r.port_in - r.slice_out,
+              t.t_first_r - r.port_in};
+    return 1;
+  endfunction
+
   // Cycles of each stage of one hit's first line
   function void report_hit(int rank, hyd_axi_txn t);
     hyd_perf_probe_pkg::hyd_read_trace_t r;
-    if (!hyd_perf_probe_pkg::find_read(t.port, longint'(t.first_line()), t.t_ax, t.t_first_r, r) ||
-        r.slice_in < 0 || r.issue_last < 0 || r.rsp_push < 0 || r.slice_out < 0 || r.port_in < 0) begin
+    longint stage[NumStages];
+    if (!hit_stages(t, r, stage)) begin
       untraced++;
       tb_error($sformatf("hit %0d (wait %0d) was not seen at every stage: %s", rank,
                          t.t_first_r - t.t_ax, t.describe()));
@@ -244,14 +259,14 @@ class hyd_test_load_80 extends hyd_test_base;
             "hit %0d wait %0d: port %0d, crossbar %0d, issue wait %0d (%0d lookups), pipeline %0d, response queue %0d, return %0d, R channel %0d%s (port %0d id %0h line %010h; ahead on R %s)",
             rank,
             t.t_first_r - t.t_ax,
-            r.port_out - t.t_ax,
-            r.slice_in - r.port_out,
-            r.issue_last - r.slice_in,
+            stage[0],
+            stage[1],
+            stage[2],
             r.issues,
-            r.rsp_push - r.issue_last,
-            r.slice_out - r.rsp_push,
-            r.port_in - r.slice_out,
-            t.t_first_r - r.port_in,
+            stage[3],
+            stage[4],
+            stage[5],
+            stage[6],
             r.from_mshr ? ", answered by an MSHR" : "",
             t.port,
             t.id,
@@ -262,23 +277,15 @@ class hyd_test_load_80 extends hyd_test_base;
 
   // Longest stage of every counted hit of the phase, each stage on its own
   function void report_stage_maxima(string phase);
-    string names[7] = '{"port", "crossbar", "issue", "pipeline", "response_queue", "return", "r"};
-    longint most[7];
+    string names[NumStages] = '{"port", "crossbar", "issue", "pipeline", "response_queue",
+                                "return", "r"};
+    longint most[NumStages];
     most = '{default: 0};
     for (int p = 0; p < NumReq; p++) begin
       foreach (env.req[p].hits[i]) begin
-        hyd_axi_txn t;
         hyd_perf_probe_pkg::hyd_read_trace_t r;
-        longint stage[7];
-        t = env.req[p].hits[i];
-        if (!hyd_perf_probe_pkg::find_read(t.port, longint'(t.first_line()), t.t_ax, t.t_first_r, r) ||
-            r.slice_in < 0 || r.issue_last < 0 || r.rsp_push < 0 || r.slice_out < 0 ||
-            r.port_in < 0) begin
-          continue;
-        end
-        stage = '{r.port_out - t.t_ax, r.slice_in - r.port_out, r.issue_last - r.slice_in,
-                  r.rsp_push - r.issue_last, r.slice_out - r.rsp_push, r.port_in - r.slice_out,
-                  t.t_first_r - r.port_in};
+        longint stage[NumStages];
+        if (!hit_stages(env.req[p].hits[i], r, stage)) continue;
         foreach (stage[k]) if (stage[k] > most[k]) most[k] = stage[k];
       end
     end
@@ -532,8 +539,8 @@ class hyd_test_load_80_scattered extends hyd_test_load_80;
     end
   endfunction
 
-  // Distinct lines drawn over the hot region
-  virtual function void draw_scattered();
+  // Distinct lines, each drawn by scattered_line (over the hot region unless overridden)
+  function void draw_scattered();
     bit taken[addr_t];
     if (scattered_count > warm_lines) begin
       tb_error($sformatf(
@@ -543,11 +550,15 @@ class hyd_test_load_80_scattered extends hyd_test_load_80;
     end
     while (scattered.size() < scattered_count) begin
       addr_t a;
-      a = fp.hot_base + 64 * addr_t'($urandom_range(warm_lines - 1, 0));
+      a = scattered_line();
       if (taken.exists(a)) continue;
       taken[a] = 1;
       scattered.push_back(a);
     end
+  endfunction
+
+  virtual function addr_t scattered_line();
+    return fp.hot_base + 64 * addr_t'($urandom_range(warm_lines - 1, 0));
   endfunction
 
   // A burst starts at a scattered line, or at a fresh line of the cold region, and moves to
@@ -633,16 +644,11 @@ class hyd_test_load_80_spread extends hyd_test_load_80_scattered;
     phase = "all_hit_spread";
   endfunction
 
-  virtual function void draw_scattered();
-    bit taken[addr_t];
-    while (scattered.size() < scattered_count) begin
-      addr_t a;
-      a = {$urandom, $urandom};
-      a[5:0] = '0;
-      if (taken.exists(a)) continue;
-      taken[a] = 1;
-      scattered.push_back(a);
-    end
+  virtual function addr_t scattered_line();
+    addr_t a;
+    a = {$urandom, $urandom};
+    a[5:0] = '0;
+    return a;
   endfunction
 endclass
 
